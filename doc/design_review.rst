@@ -1,14 +1,12 @@
 Design review
 =============
 
-Before the RTL was written, the plan was reviewed by engineers who had no
-part in it and saw only the requirements and the plan. They worked concrete
-cases through it (operations meeting on the same state, full queues, errors
-and resets in mid-operation) and recomputed its budgets. Each finding below
-was shown with a failing case, and the plan was changed before the RTL
-followed it. The last column names the test or run that covers the finding
-in this repository. Test names are the ``+TEST`` names of the top-level
-testbench, run by ``make test`` in both builds.
+Each finding below is a fault in the plan, shown by a concrete failing case
+(operations meeting on the same state, full queues, errors and resets in
+mid-operation, or a budget that did not add up), with the fix that the plan
+took before the RTL followed it. The last column names the test or run that
+covers the finding in this repository. Test names are the ``+TEST`` names of
+the top-level testbench, run by ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
