@@ -1,0 +1,26 @@
+# Formal proofs at the formal size: every .sby file in dv/formal, each in its
+# own folder under build/formal, passing only if every task ends PASS
+
+SBY ?= sby
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+
+# Jobs too slow for make ci, run by make formal-long
+FORMAL_LONG ?=
+
+formal_run = python3 dv/formal/run_formal.py --build $(BUILD)/formal --parallel $(FORMAL_JOBS) \
+  --timeout $(FORMAL_TIMEOUT) --sby $(SBY)
+
+.PHONY: formal formal-long
+
+formal:
+	@$(formal_run) $(addprefix --exclude ,$(FORMAL_LONG))
+
+formal-long:
+	@if [ -z "$(strip $(FORMAL_LONG))" ]; then \
+	  echo "formal-long: no jobs are listed in FORMAL_LONG"; exit 1; fi
+	@$(formal_run) $(FORMAL_LONG)
+
+# One job by name, for example make formal-upd_sched
+formal-%:
+	@$(formal_run) $*
