@@ -23,7 +23,8 @@ def job_tasks(sby_file):
             section = text[1:-1].strip()
             continue
         if section == "tasks" and text:
-            names = text.split(":", 1)[0].split()
+            # "name tag..." declares one task, "name...: tag..." several
+            names = text.split(":", 1)[0].split() if ":" in text else text.split()[:1]
             tasks.extend(name for name in names if name not in tasks)
     return tasks or [None]
 
@@ -39,7 +40,7 @@ def run_job(root, build, name, sby, timeout):
     start = time.monotonic()
     try:
         with open(log, "w") as out:
-            subprocess.run([sby, "-f", "--prefix", str(prefix), sby_file.name],
+            subprocess.run([sby, "-f", "-j", "1", "--prefix", str(prefix), sby_file.name],
                            cwd=root / FORMAL_DIR, stdout=out, stderr=subprocess.STDOUT,
                            timeout=timeout, check=False)
     except subprocess.TimeoutExpired:
