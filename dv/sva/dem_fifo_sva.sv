@@ -66,6 +66,34 @@ module dem_fifo_sva #(
       fifo_push_data
   ));
 
+  // Reference queue of the entries pushed and not yet popped. It takes the
+  // same requests as the FIFO, so an entry that is lost, repeated or changed
+  // shows at the head or in the level.
+  logic [WIDTH-1:0] model_entries[$];
+  int model_level;
+  logic [WIDTH-1:0] model_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_entries.delete();
+    end else begin
+      if (fifo_pop && (model_entries.size() != 0)) begin
+        void'(model_entries.pop_front());
+      end
+      if (fifo_push && ((model_entries.size() < DEPTH) || fifo_pop)) begin
+        model_entries.push_back(fifo_push_data);
+      end
+    end
+    model_level = model_entries.size();
+    model_head = (model_level != 0) ? model_entries[0] : '0;
+  end
+
+  a_level_model :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_level) == model_level);
+
+  a_head_model :
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_empty |-> fifo_head == model_head);
+
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_full);
 

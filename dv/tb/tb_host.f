@@ -1,6 +1,7 @@
 -f rtl/host.f
 +incdir+dv/tb
 dv/sva/dem_bkt_sva.sv
+dv/sva/dem_cmd_axil_sva.sv
 dv/sva/dem_cmd_sva.sv
 dv/sva/dem_fifo_sva.sv
 dv/sva/dem_hash_sva.sv
@@ -8,6 +9,7 @@ dv/sva/dem_key_sva.sv
 dv/sva/dem_mig_sva.sv
 dv/sva/dem_ram_sp_sva.sv
 dv/sva/dem_top_sva.sv
+dv/sva/dem_upd_sched_sva.sv
 dv/sva/dem_upd_sva.sv
 dv/tb/dem_tb_pkg.sv
 dv/tb/dem_tb_if.sv
