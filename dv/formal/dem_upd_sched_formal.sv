@@ -103,6 +103,7 @@ module dem_upd_sched_formal (
       end
 
       // Induction lemmas: the gap count runs down in step with the ready run
+      assert (ready_run <= RUN_FULL);
       if (initialised && upd_lkp_ready && (u_sched.upd_gap_count != 0)) begin
         assert (ready_run + u_sched.upd_gap_count == RUN_FULL - 1'b1);
       end
