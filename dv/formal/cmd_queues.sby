@@ -16,8 +16,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DDEM_SIZE_FORMAL -I include -I include/flow dem_fifo.v dem_cmd_axil.v dem_cmd_regs.v dem_cmd.v dem_cmd_formal.sv --top dem_cmd_formal
-prep -top dem_cmd_formal
+read_slang -DDEM_SIZE_FORMAL -I include -I include/flow dem_fifo.v dem_cmd_axil.v dem_cmd_regs.v dem_cmd.v dem_cmd_queues_formal.sv --top dem_cmd_queues_formal
+prep -top dem_cmd_queues_formal
 
 [files]
 include/dem_defs.vh ../../rtl/include/dem_defs.vh
@@ -26,4 +26,4 @@ include/flow/dem_build.vh ../../rtl/include/flow/dem_build.vh
 ../../rtl/dem_cmd_axil.v
 ../../rtl/dem_cmd_regs.v
 ../../rtl/dem_cmd.v
-dem_cmd_formal.sv
+dem_cmd_queues_formal.sv

@@ -1,5 +1,5 @@
 // Formal harness of the command unit's queues against a free update engine
-module dem_cmd_formal (
+module dem_cmd_queues_formal (
     input logic clk,
     input logic rst_n,
     input logic [11:0] s_axil_awaddr,
