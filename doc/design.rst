@@ -298,6 +298,23 @@ pops. A command starts only when a completion entry is free, with one
 entry kept back while a REHASH walk is running, so a completion always has
 room.
 
+The opcode and argument checks are made on the staging registers when the
+doorbell is written, and their result is queued with the descriptor. The
+command queue is a 7-entry FIFO followed by a one-entry slice that holds the
+head. The slice is the eighth entry, so LEVELS and the full test count it,
+and it is refilled in the cycle after it empties. The update engine
+therefore captures a command straight from flops, with no FIFO read mux in
+front of it. The completion room flag is registered too: it is worked out
+one cycle ahead from the queue level and the REHASH answers still owed,
+since it gates the command handshake.
+
+The register file decodes each AXI address in the cycle it is accepted,
+one cycle before the access is performed. A read then selects its word
+with a flat AND-OR of registered selects, and the doorbell, CPL_POP, the
+learn window and unmapped offsets of a write come from flops. This keeps
+the address decode out of the read data path and out of the carry chain of
+CNT_REFUSED.
+
 Reset
 -----
 

@@ -153,6 +153,8 @@ module dem_cmd (
   input wire [EVTQ_LEVEL_BITS-1:0] lrn_evt_level;
 
   localparam integer CMDQ_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
+  localparam integer CMDQ_FIFO_DEPTH = DEM_CMDQ_DEPTH - 1;
+  localparam integer CMDQ_FIFO_LEVEL_BITS = $clog2(CMDQ_FIFO_DEPTH + 1);
   localparam integer CPLQ_LEVEL_BITS = $clog2(DEM_CPLQ_DEPTH + 1);
   localparam integer MOVES_BITS = 32;
 
@@ -200,6 +202,10 @@ module dem_cmd (
   wire [WORD_BITS-1:0] cmd_rd_word;
   wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   wire cmd_rd_error;
+  wire cmd_ar_take;
+  wire [WORD_BITS-1:0] cmd_ar_word;
+  wire cmd_aw_take;
+  wire [WORD_BITS-1:0] cmd_aw_word;
 
   // Staged descriptor
   wire [DEM_OPCODE_BITS-1:0] cmd_desc_opcode;
@@ -214,12 +220,17 @@ module dem_cmd (
   wire [DEM_KEY_BITS-1:0] cmd_desc_key;
   wire [DEM_ACTION_BITS-1:0] cmd_desc_action;
 
-  // Command queue
+  // Command queue: a FIFO and the head slice
   wire cmd_doorbell;
   wire [CQ_BITS-1:0] cmd_cmdq_push_data;
+  wire cmd_fifo_pop;
+  wire [CQ_BITS-1:0] cmd_fifo_head;
+  wire cmd_fifo_empty;
+  wire cmd_fifo_full;
+  wire [CMDQ_FIFO_LEVEL_BITS-1:0] cmd_fifo_level;
+  reg cmd_slice_valid;
+  reg [CQ_BITS-1:0] cmd_cmdq_head;
   wire cmd_cmdq_pop;
-  wire [CQ_BITS-1:0] cmd_cmdq_head;
-  wire cmd_cmdq_empty;
   wire cmd_cmdq_full;
   wire [CMDQ_LEVEL_BITS-1:0] cmd_cmdq_level;
 
@@ -251,7 +262,8 @@ module dem_cmd (
   // Issue
   wire cmd_table_ready;
   wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed;
-  wire cmd_cpl_room;
+  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed_next;
+  reg cmd_cpl_room;
   wire cmd_issue_open;
   wire cmd_op_transfer;
   wire cmd_local_done;
@@ -261,8 +273,10 @@ module dem_cmd (
   reg [DEM_TAG_BITS-1:0] cmd_wait_tag;
   reg [DEM_OPCODE_BITS-1:0] cmd_wait_opcode;
   reg cmd_rehash_open;
+  reg cmd_rehash_open_next;
   reg [DEM_TAG_BITS-1:0] cmd_rehash_open_tag;
   reg cmd_rehash_walk;
+  reg cmd_rehash_walk_next;
   reg [DEM_TAG_BITS-1:0] cmd_rehash_walk_tag;
 
   wire cmd_cpl_plain;
@@ -304,7 +318,11 @@ module dem_cmd (
       .cmd_wr_error(cmd_wr_error),
       .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error)
+      .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word)
   );
 
   // Register file
@@ -319,6 +337,10 @@ module dem_cmd (
       .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
       .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word),
       .cmd_desc_opcode(cmd_desc_opcode),
       .cmd_desc_tag(cmd_desc_tag),
       .cmd_desc_way(cmd_desc_way),
@@ -395,21 +417,46 @@ module dem_cmd (
   assign cmd_cmdq_push_data[CQ_KNOWN_BIT] = cmd_desc_known;
   assign cmd_cmdq_push_data[CQ_BAD_BIT] = !cmd_desc_known || cmd_desc_badarg;
 
+  // The slice is the eighth entry of the queue, so the FIFO holds one fewer.
+  // It keeps the FIFO's read mux off the update engine's capture path.
   dem_fifo #(
       .WIDTH(CQ_BITS),
-      .DEPTH(DEM_CMDQ_DEPTH),
-      .LEVEL_BITS(CMDQ_LEVEL_BITS)
+      .DEPTH(CMDQ_FIFO_DEPTH),
+      .LEVEL_BITS(CMDQ_FIFO_LEVEL_BITS)
   ) u_cmdq (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_push(cmd_doorbell),
       .fifo_push_data(cmd_cmdq_push_data),
-      .fifo_pop(cmd_cmdq_pop),
-      .fifo_head(cmd_cmdq_head),
-      .fifo_empty(cmd_cmdq_empty),
-      .fifo_full(cmd_cmdq_full),
-      .fifo_level(cmd_cmdq_level)
+      .fifo_pop(cmd_fifo_pop),
+      .fifo_head(cmd_fifo_head),
+      .fifo_empty(cmd_fifo_empty),
+      .fifo_full(cmd_fifo_full),
+      .fifo_level(cmd_fifo_level)
   );
+
+  // Head slice, refilled in the cycle after it empties
+  assign cmd_fifo_pop = !cmd_slice_valid && !cmd_fifo_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_slice_valid <= 1'b0;
+    end else if (cmd_fifo_pop) begin
+      cmd_slice_valid <= 1'b1;
+    end else if (cmd_cmdq_pop) begin
+      cmd_slice_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_fifo_pop) begin
+      cmd_cmdq_head <= cmd_fifo_head;
+    end
+  end
+
+  assign cmd_cmdq_level = {{(CMDQ_LEVEL_BITS - CMDQ_FIFO_LEVEL_BITS) {1'b0}}, cmd_fifo_level} +
+      {{(CMDQ_LEVEL_BITS - 1) {1'b0}}, cmd_slice_valid};
+  assign cmd_cmdq_full = cmd_fifo_full && cmd_slice_valid;
 
   assign cmd_op_opcode = cmd_cmdq_head[CQ_OPCODE_LSB+:DEM_OPCODE_BITS];
   assign cmd_next_tag = cmd_cmdq_head[CQ_TAG_LSB+:DEM_TAG_BITS];
@@ -433,8 +480,25 @@ module dem_cmd (
   assign cmd_table_ready = bkt_init_done && hash_ready;
   assign cmd_cplq_claimed = {1'b0, cmd_cplq_level} + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} +
       {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
-  assign cmd_cpl_room = (cmd_cplq_claimed < CPLQ_LIMIT);
-  assign cmd_issue_open = !cmd_cmdq_empty && cmd_table_ready && !cmd_wait_op && cmd_cpl_room;
+
+  // The room flag is registered from the count of the next cycle, because it
+  // gates the command handshake and with it the update engine's capture. The
+  // next count is this cycle's, plus the completion pushed and the REHASH
+  // answers newly owed, less the pop and the answers no longer owed.
+  assign cmd_cplq_claimed_next = cmd_cplq_claimed + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cplq_push} +
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open_next} +
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk_next} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop} -
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_cpl_room <= 1'b1;
+    end else begin
+      cmd_cpl_room <= (cmd_cplq_claimed_next < CPLQ_LIMIT);
+    end
+  end
+
+  assign cmd_issue_open = cmd_slice_valid && cmd_table_ready && !cmd_wait_op && cmd_cpl_room;
 
   assign cmd_op_valid = cmd_issue_open && !cmd_next_bad;
   assign cmd_op_transfer = cmd_op_valid && upd_op_ready;
@@ -461,6 +525,22 @@ module dem_cmd (
   assign cmd_open_resolved = cmd_open_answered || cmd_open_walk_end;
   assign cmd_open_started = cmd_rehash_open && !cmd_open_resolved && cmd_op_transfer;
 
+  always @(*) begin
+    cmd_rehash_open_next = cmd_rehash_open;
+    if (cmd_op_transfer && cmd_next_rehash) begin
+      cmd_rehash_open_next = 1'b1;
+    end else if (cmd_open_resolved || cmd_open_started) begin
+      cmd_rehash_open_next = 1'b0;
+    end
+
+    cmd_rehash_walk_next = cmd_rehash_walk;
+    if (cmd_open_started) begin
+      cmd_rehash_walk_next = 1'b1;
+    end else if (cmd_cpl_for_walk) begin
+      cmd_rehash_walk_next = 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_wait_op         <= 1'b0;
@@ -479,18 +559,14 @@ module dem_cmd (
         cmd_wait_op <= 1'b0;
       end
 
+      cmd_rehash_open <= cmd_rehash_open_next;
       if (cmd_op_transfer && cmd_next_rehash) begin
-        cmd_rehash_open     <= 1'b1;
         cmd_rehash_open_tag <= cmd_next_tag;
-      end else if (cmd_open_resolved || cmd_open_started) begin
-        cmd_rehash_open <= 1'b0;
       end
 
+      cmd_rehash_walk <= cmd_rehash_walk_next;
       if (cmd_open_started) begin
-        cmd_rehash_walk     <= 1'b1;
         cmd_rehash_walk_tag <= cmd_rehash_open_tag;
-      end else if (cmd_cpl_for_walk) begin
-        cmd_rehash_walk <= 1'b0;
       end
     end
   end

@@ -30,7 +30,11 @@ module dem_cmd_axil (
     cmd_wr_error,
     cmd_rd_word,
     cmd_rd_data,
-    cmd_rd_error
+    cmd_rd_error,
+    cmd_ar_take,
+    cmd_ar_word,
+    cmd_aw_take,
+    cmd_aw_word
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -71,6 +75,11 @@ module dem_cmd_axil (
   output reg [WORD_BITS-1:0] cmd_rd_word;
   input wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   input wire cmd_rd_error;
+  // addresses as they are accepted, for decoding ahead of the access
+  output wire cmd_ar_take;
+  output wire [WORD_BITS-1:0] cmd_ar_word;
+  output wire cmd_aw_take;
+  output wire [WORD_BITS-1:0] cmd_aw_word;
 
   reg  cmd_aw_held;
   reg  cmd_rd_en;
@@ -94,6 +103,11 @@ module dem_cmd_axil (
   assign cmd_b_fire = s_axil_bvalid && s_axil_bready;
   assign cmd_ar_fire = s_axil_arvalid && s_axil_arready;
   assign cmd_r_fire = s_axil_rvalid && s_axil_rready;
+
+  assign cmd_ar_take = cmd_ar_fire;
+  assign cmd_ar_word = s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
+  assign cmd_aw_take = cmd_aw_fire;
+  assign cmd_aw_word = s_axil_awaddr[DEM_AXI_ADDR_BITS-1:2];
 
   assign cmd_wr_start = (cmd_aw_fire || cmd_aw_held) && (cmd_w_fire || cmd_w_held) &&
       (cmd_aw_fire || cmd_w_fire);

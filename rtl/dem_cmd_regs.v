@@ -15,6 +15,10 @@ module dem_cmd_regs (
     cmd_rd_word,
     cmd_rd_data,
     cmd_rd_error,
+    cmd_ar_take,
+    cmd_ar_word,
+    cmd_aw_take,
+    cmd_aw_word,
     cmd_desc_opcode,
     cmd_desc_tag,
     cmd_desc_way,
@@ -152,6 +156,33 @@ module dem_cmd_regs (
   localparam integer LOC_STASH_INDEX_LSB = 24;
   localparam integer LOC_STASH_BIT = 31;
 
+  // Read selects, one per register word
+  localparam integer RD_ID = 0;
+  localparam integer RD_BUILD = 1;
+  localparam integer RD_GEOMETRY = 2;
+  localparam integer RD_STATUS = 3;
+  localparam integer RD_LEVELS = 4;
+  localparam integer RD_IRQ_STATUS = 5;
+  localparam integer RD_IRQ_ENABLE = 6;
+  localparam integer RD_CNT_LOOKUP = 7;
+  localparam integer RD_CNT_HIT = 8;
+  localparam integer RD_CNT_MISS = 9;
+  localparam integer RD_CNT_REFUSED = 10;
+  localparam integer RD_SEQ = 11;
+  localparam integer RD_DESC_OP = 12;
+  localparam integer RD_DESC_ARG = 13;
+  localparam integer RD_DESC_POLY = 14;
+  localparam integer RD_DESC_INIT = 15;
+  localparam integer RD_DESC_XOROUT = 16;
+  localparam integer RD_CPL_INFO = 17;
+  localparam integer RD_CPL_SEQ = 18;
+  localparam integer RD_CPL_LOC = 19;
+  localparam integer RD_CPL_MOVES = 20;
+  localparam integer RD_DESC_KEY = 21;
+  localparam integer RD_DESC_ACTION = RD_DESC_KEY + DEM_KEY_WORDS;
+  localparam integer RD_CPL_ACTION = RD_DESC_ACTION + DEM_ACTION_WORDS;
+  localparam integer RD_SELECTS = RD_CPL_ACTION + DEM_ACTION_WORDS;
+
   // The learn unit and its event queue exist in the flow build only
   localparam integer LEARN_BUILT = (DEM_LEARN != 0) ? 1 : 0;
   localparam integer EVTQ_BUILT_DEPTH = (DEM_LEARN != 0) ? DEM_EVTQ_DEPTH : 0;
@@ -179,6 +210,10 @@ module dem_cmd_regs (
   input wire [WORD_BITS-1:0] cmd_rd_word;
   output reg [DATA_BITS-1:0] cmd_rd_data;
   output wire cmd_rd_error;
+  input wire cmd_ar_take;
+  input wire [WORD_BITS-1:0] cmd_ar_word;
+  input wire cmd_aw_take;
+  input wire [WORD_BITS-1:0] cmd_aw_word;
   // staged descriptor
   output reg [DEM_OPCODE_BITS-1:0] cmd_desc_opcode;
   output reg [DEM_TAG_BITS-1:0] cmd_desc_tag;
@@ -269,9 +304,15 @@ module dem_cmd_regs (
   reg [DEM_ACTION_WORDS-1:0] cmd_action_write;
 
   wire [DEM_AXI_ADDR_BITS-1:0] cmd_wr_offset;
-  wire [DEM_AXI_ADDR_BITS-1:0] cmd_rd_offset;
-  wire cmd_wr_learn;
-  wire cmd_rd_learn;
+  wire cmd_aw_learn;
+  reg cmd_wr_learn;
+  reg cmd_wr_unmapped;
+  reg cmd_wr_at_doorbell;
+  reg cmd_wr_at_cpl_pop;
+  wire cmd_ar_learn;
+  reg cmd_rd_learn;
+  reg cmd_rd_unmapped;
+  reg [RD_SELECTS-1:0] cmd_rd_select;
   wire cmd_evt_pending;
   wire cmd_wr_doorbell;
   wire cmd_refused;
@@ -312,14 +353,52 @@ module dem_cmd_regs (
     end
   endfunction
 
+  // One-hot read select of a word offset, none where the offset is unmapped
+  function automatic [RD_SELECTS-1:0] read_select;
+    input [WORD_BITS-1:0] word_index;
+    reg [DEM_AXI_ADDR_BITS-1:0] offset;
+    integer index;
+    begin
+      offset = {word_index, 2'b00};
+      read_select = {RD_SELECTS{1'b0}};
+      read_select[RD_ID] = (offset == OFS_ID);
+      read_select[RD_BUILD] = (offset == OFS_BUILD);
+      read_select[RD_GEOMETRY] = (offset == OFS_GEOMETRY);
+      read_select[RD_STATUS] = (offset == OFS_STATUS);
+      read_select[RD_LEVELS] = (offset == OFS_LEVELS);
+      read_select[RD_IRQ_STATUS] = (offset == OFS_IRQ_STATUS);
+      read_select[RD_IRQ_ENABLE] = (offset == OFS_IRQ_ENABLE);
+      read_select[RD_CNT_LOOKUP] = (offset == OFS_CNT_LOOKUP);
+      read_select[RD_CNT_HIT] = (offset == OFS_CNT_HIT);
+      read_select[RD_CNT_MISS] = (offset == OFS_CNT_MISS);
+      read_select[RD_CNT_REFUSED] = (offset == OFS_CNT_REFUSED);
+      read_select[RD_SEQ] = (offset == OFS_SEQ);
+      read_select[RD_DESC_OP] = (offset == OFS_DESC_OP);
+      read_select[RD_DESC_ARG] = (offset == OFS_DESC_ARG);
+      read_select[RD_DESC_POLY] = (offset == OFS_DESC_POLY);
+      read_select[RD_DESC_INIT] = (offset == OFS_DESC_INIT);
+      read_select[RD_DESC_XOROUT] = (offset == OFS_DESC_XOROUT);
+      read_select[RD_CPL_INFO] = (offset == OFS_CPL_INFO);
+      read_select[RD_CPL_SEQ] = (offset == OFS_CPL_SEQ);
+      read_select[RD_CPL_LOC] = (offset == OFS_CPL_LOC);
+      read_select[RD_CPL_MOVES] = (offset == OFS_CPL_MOVES);
+      for (index = 0; index < DEM_KEY_WORDS; index = index + 1) begin
+        read_select[RD_DESC_KEY+index] = (word_index == WORD_DESC_KEY + index[WORD_BITS-1:0]);
+      end
+      for (index = 0; index < DEM_ACTION_WORDS; index = index + 1) begin
+        read_select[RD_DESC_ACTION+index] = (word_index == WORD_DESC_ACTION + index[WORD_BITS-1:0]);
+        read_select[RD_CPL_ACTION+index] = (word_index == WORD_CPL_ACTION + index[WORD_BITS-1:0]);
+      end
+    end
+  endfunction
+
   assign cmd_wr_offset = {cmd_wr_word, 2'b00};
-  assign cmd_rd_offset = {cmd_rd_word, 2'b00};
 
   // Learn window
-  assign cmd_wr_learn = (LEARN_BUILT != 0) && (cmd_wr_offset >= OFS_LEARN_FIRST) &&
-      (cmd_wr_offset <= OFS_LEARN_LAST);
-  assign cmd_rd_learn = (LEARN_BUILT != 0) && (cmd_rd_offset >= OFS_LEARN_FIRST) &&
-      (cmd_rd_offset <= OFS_LEARN_LAST);
+  assign cmd_aw_learn = (LEARN_BUILT != 0) && ({cmd_aw_word, 2'b00} >= OFS_LEARN_FIRST) &&
+      ({cmd_aw_word, 2'b00} <= OFS_LEARN_LAST);
+  assign cmd_ar_learn = (LEARN_BUILT != 0) && ({cmd_ar_word, 2'b00} >= OFS_LEARN_FIRST) &&
+      ({cmd_ar_word, 2'b00} <= OFS_LEARN_LAST);
 
   assign cmd_lrn_wr_en = cmd_wr_en && cmd_wr_learn;
   assign cmd_lrn_wr_word = cmd_wr_word;
@@ -404,58 +483,81 @@ module dem_cmd_regs (
     cmd_loc_word[LOC_STASH_BIT] = cmd_head_stash;
   end
 
-  // Read mux
-  always @(*) begin
-    case (cmd_rd_offset)
-      OFS_ID: cmd_rd_data = DEM_ID_VALUE;
-      OFS_BUILD: cmd_rd_data = cmd_build_word;
-      OFS_GEOMETRY: cmd_rd_data = cmd_geometry_word;
-      OFS_STATUS: cmd_rd_data = cmd_status_word;
-      OFS_LEVELS: cmd_rd_data = cmd_levels_word;
-      OFS_IRQ_STATUS: cmd_rd_data = cmd_irq_status_word;
-      OFS_IRQ_ENABLE: cmd_rd_data = cmd_irq_enable_word;
-      OFS_CNT_LOOKUP: cmd_rd_data = cmd_cnt_lookup;
-      OFS_CNT_HIT: cmd_rd_data = cmd_cnt_hit;
-      OFS_CNT_MISS: cmd_rd_data = cmd_cnt_miss;
-      OFS_CNT_REFUSED: cmd_rd_data = cmd_cnt_refused;
-      OFS_SEQ: cmd_rd_data = cmd_seq_word;
-      OFS_DESC_OP: cmd_rd_data = cmd_op_word;
-      OFS_DESC_ARG: cmd_rd_data = cmd_arg_word;
-      OFS_DESC_POLY: cmd_rd_data = cmd_desc_poly;
-      OFS_DESC_INIT: cmd_rd_data = cmd_desc_init;
-      OFS_DESC_XOROUT: cmd_rd_data = cmd_desc_xorout;
-      OFS_CPL_INFO: cmd_rd_data = cmd_info_word;
-      OFS_CPL_SEQ: cmd_rd_data = cmd_cpl_seq_word;
-      OFS_CPL_LOC: cmd_rd_data = cmd_loc_word;
-      OFS_CPL_MOVES: cmd_rd_data = cmd_head_moves;
-      default: cmd_rd_data = {DATA_BITS{1'b0}};
-    endcase
-    for (read_word = 0; read_word < DEM_KEY_WORDS; read_word = read_word + 1) begin
-      if (cmd_rd_word == WORD_DESC_KEY + read_word[WORD_BITS-1:0]) begin
-        cmd_rd_data = cmd_key_span[read_word*DATA_BITS+:DATA_BITS];
-      end
-    end
-    for (read_word = 0; read_word < DEM_ACTION_WORDS; read_word = read_word + 1) begin
-      if (cmd_rd_word == WORD_DESC_ACTION + read_word[WORD_BITS-1:0]) begin
-        cmd_rd_data = cmd_action_span[read_word*DATA_BITS+:DATA_BITS];
-      end
-      if (cmd_rd_word == WORD_CPL_ACTION + read_word[WORD_BITS-1:0]) begin
-        cmd_rd_data = cmd_cpl_action_span[read_word*DATA_BITS+:DATA_BITS];
-      end
-    end
-    if (cmd_rd_learn) begin
-      cmd_rd_data = lrn_rd_data;
+  // Read decode. The address is decoded as it is accepted, a cycle ahead of
+  // the read, so that the read mux is a flat AND-OR of registered selects.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_rd_select   <= {RD_SELECTS{1'b0}};
+      cmd_rd_learn    <= 1'b0;
+      cmd_rd_unmapped <= 1'b0;
+    end else if (cmd_ar_take) begin
+      cmd_rd_select   <= cmd_ar_learn ? {RD_SELECTS{1'b0}} : read_select(cmd_ar_word);
+      cmd_rd_learn    <= cmd_ar_learn;
+      cmd_rd_unmapped <= !cmd_ar_learn && !reg_mapped(cmd_ar_word);
     end
   end
 
-  assign cmd_rd_error = cmd_rd_learn ? lrn_rd_error : !reg_mapped(cmd_rd_word);
+  // Read mux
+  always @(*) begin
+    cmd_rd_data = {DATA_BITS{1'b0}};
+    cmd_rd_data = cmd_rd_data | (DEM_ID_VALUE & {DATA_BITS{cmd_rd_select[RD_ID]}});
+    cmd_rd_data = cmd_rd_data | (cmd_build_word & {DATA_BITS{cmd_rd_select[RD_BUILD]}});
+    cmd_rd_data = cmd_rd_data | (cmd_geometry_word & {DATA_BITS{cmd_rd_select[RD_GEOMETRY]}});
+    cmd_rd_data = cmd_rd_data | (cmd_status_word & {DATA_BITS{cmd_rd_select[RD_STATUS]}});
+    cmd_rd_data = cmd_rd_data | (cmd_levels_word & {DATA_BITS{cmd_rd_select[RD_LEVELS]}});
+    cmd_rd_data = cmd_rd_data | (cmd_irq_status_word & {DATA_BITS{cmd_rd_select[RD_IRQ_STATUS]}});
+    cmd_rd_data = cmd_rd_data | (cmd_irq_enable_word & {DATA_BITS{cmd_rd_select[RD_IRQ_ENABLE]}});
+    cmd_rd_data = cmd_rd_data | (cmd_cnt_lookup & {DATA_BITS{cmd_rd_select[RD_CNT_LOOKUP]}});
+    cmd_rd_data = cmd_rd_data | (cmd_cnt_hit & {DATA_BITS{cmd_rd_select[RD_CNT_HIT]}});
+    cmd_rd_data = cmd_rd_data | (cmd_cnt_miss & {DATA_BITS{cmd_rd_select[RD_CNT_MISS]}});
+    cmd_rd_data = cmd_rd_data | (cmd_cnt_refused & {DATA_BITS{cmd_rd_select[RD_CNT_REFUSED]}});
+    cmd_rd_data = cmd_rd_data | (cmd_seq_word & {DATA_BITS{cmd_rd_select[RD_SEQ]}});
+    cmd_rd_data = cmd_rd_data | (cmd_op_word & {DATA_BITS{cmd_rd_select[RD_DESC_OP]}});
+    cmd_rd_data = cmd_rd_data | (cmd_arg_word & {DATA_BITS{cmd_rd_select[RD_DESC_ARG]}});
+    cmd_rd_data = cmd_rd_data | (cmd_desc_poly & {DATA_BITS{cmd_rd_select[RD_DESC_POLY]}});
+    cmd_rd_data = cmd_rd_data | (cmd_desc_init & {DATA_BITS{cmd_rd_select[RD_DESC_INIT]}});
+    cmd_rd_data = cmd_rd_data | (cmd_desc_xorout & {DATA_BITS{cmd_rd_select[RD_DESC_XOROUT]}});
+    cmd_rd_data = cmd_rd_data | (cmd_info_word & {DATA_BITS{cmd_rd_select[RD_CPL_INFO]}});
+    cmd_rd_data = cmd_rd_data | (cmd_cpl_seq_word & {DATA_BITS{cmd_rd_select[RD_CPL_SEQ]}});
+    cmd_rd_data = cmd_rd_data | (cmd_loc_word & {DATA_BITS{cmd_rd_select[RD_CPL_LOC]}});
+    cmd_rd_data = cmd_rd_data | (cmd_head_moves & {DATA_BITS{cmd_rd_select[RD_CPL_MOVES]}});
+    for (read_word = 0; read_word < DEM_KEY_WORDS; read_word = read_word + 1) begin
+      cmd_rd_data = cmd_rd_data | (cmd_key_span[read_word*DATA_BITS+:DATA_BITS] &
+          {DATA_BITS{cmd_rd_select[RD_DESC_KEY+read_word]}});
+    end
+    for (read_word = 0; read_word < DEM_ACTION_WORDS; read_word = read_word + 1) begin
+      cmd_rd_data = cmd_rd_data | (cmd_action_span[read_word*DATA_BITS+:DATA_BITS] &
+          {DATA_BITS{cmd_rd_select[RD_DESC_ACTION+read_word]}});
+      cmd_rd_data = cmd_rd_data | (cmd_cpl_action_span[read_word*DATA_BITS+:DATA_BITS] &
+          {DATA_BITS{cmd_rd_select[RD_CPL_ACTION+read_word]}});
+    end
+    cmd_rd_data = cmd_rd_data | (lrn_rd_data & {DATA_BITS{cmd_rd_learn}});
+  end
 
-  // Write decode
-  assign cmd_wr_doorbell = cmd_wr_en && (cmd_wr_offset == OFS_DOORBELL);
+  assign cmd_rd_error = cmd_rd_learn ? lrn_rd_error : cmd_rd_unmapped;
+
+  // Write decode. The doorbell and pop offsets, the learn window and unmapped
+  // offsets are decoded as the address is accepted, which keeps the decode
+  // out of the refused count's carry chain.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_wr_learn       <= 1'b0;
+      cmd_wr_unmapped    <= 1'b0;
+      cmd_wr_at_doorbell <= 1'b0;
+      cmd_wr_at_cpl_pop  <= 1'b0;
+    end else if (cmd_aw_take) begin
+      cmd_wr_learn       <= cmd_aw_learn;
+      cmd_wr_unmapped    <= !cmd_aw_learn && !reg_mapped(cmd_aw_word);
+      cmd_wr_at_doorbell <= ({cmd_aw_word, 2'b00} == OFS_DOORBELL);
+      cmd_wr_at_cpl_pop  <= ({cmd_aw_word, 2'b00} == OFS_CPL_POP);
+    end
+  end
+
+  assign cmd_wr_doorbell = cmd_wr_en && cmd_wr_at_doorbell;
   assign cmd_refused = cmd_wr_doorbell && cmd_cmdq_full;
   assign cmd_doorbell = cmd_wr_doorbell && !cmd_cmdq_full;
-  assign cmd_cpl_pop = cmd_wr_en && (cmd_wr_offset == OFS_CPL_POP) && !cmd_cplq_empty;
-  assign cmd_wr_error = cmd_wr_learn ? lrn_wr_error : (!reg_mapped(cmd_wr_word) || cmd_refused);
+  assign cmd_cpl_pop = cmd_wr_en && cmd_wr_at_cpl_pop && !cmd_cplq_empty;
+  assign cmd_wr_error = cmd_wr_learn ? lrn_wr_error : (cmd_wr_unmapped || cmd_refused);
 
   always @(*) begin
     case (cmd_wr_offset)
