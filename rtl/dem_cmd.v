@@ -154,7 +154,6 @@ module dem_cmd (
 
   localparam integer CMDQ_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
   localparam integer CMDQ_FIFO_DEPTH = DEM_CMDQ_DEPTH - 1;
-  localparam integer CMDQ_FIFO_LEVEL_BITS = $clog2(CMDQ_FIFO_DEPTH + 1);
   localparam integer CPLQ_LEVEL_BITS = $clog2(DEM_CPLQ_DEPTH + 1);
   localparam integer MOVES_BITS = 32;
 
@@ -227,7 +226,7 @@ module dem_cmd (
   wire [CQ_BITS-1:0] cmd_fifo_head;
   wire cmd_fifo_empty;
   wire cmd_fifo_full;
-  wire [CMDQ_FIFO_LEVEL_BITS-1:0] cmd_fifo_level;
+  wire [CMDQ_LEVEL_BITS-1:0] cmd_fifo_level;
   reg cmd_slice_valid;
   reg [CQ_BITS-1:0] cmd_cmdq_head;
   wire cmd_cmdq_pop;
@@ -422,7 +421,7 @@ module dem_cmd (
   dem_fifo #(
       .WIDTH(CQ_BITS),
       .DEPTH(CMDQ_FIFO_DEPTH),
-      .LEVEL_BITS(CMDQ_FIFO_LEVEL_BITS)
+      .LEVEL_BITS(CMDQ_LEVEL_BITS)
   ) u_cmdq (
       .clk(clk),
       .rst_n(rst_n),
@@ -454,8 +453,7 @@ module dem_cmd (
     end
   end
 
-  assign cmd_cmdq_level = {{(CMDQ_LEVEL_BITS - CMDQ_FIFO_LEVEL_BITS) {1'b0}}, cmd_fifo_level} +
-      {{(CMDQ_LEVEL_BITS - 1) {1'b0}}, cmd_slice_valid};
+  assign cmd_cmdq_level = cmd_fifo_level + {{(CMDQ_LEVEL_BITS - 1) {1'b0}}, cmd_slice_valid};
   assign cmd_cmdq_full = cmd_fifo_full && cmd_slice_valid;
 
   assign cmd_op_opcode = cmd_cmdq_head[CQ_OPCODE_LSB+:DEM_OPCODE_BITS];
