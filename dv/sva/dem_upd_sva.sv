@@ -432,9 +432,12 @@ module dem_upd_sva (
     upd_hash_valid && hash_load_ready |=> !upd_hash_valid);
 
   // Completions: one per accepted command, except a REHASH that starts or
-  // resumes a walk, whose completion comes when the walk ends or pauses
+  // resumes a walk, whose completion comes when the walk ends or pauses. The
+  // next command may be taken in the cycle the previous one's completion
+  // leaves.
   a_cmd_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> !cmd_owed);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_accept |-> !cmd_owed || (upd_cpl_valid && !upd_cpl_rehash));
 
   a_cmd_completion_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
