@@ -308,6 +308,12 @@ front of it. The completion room flag is registered too: it is worked out
 one cycle ahead from the queue level and the REHASH answers still owed,
 since it gates the command handshake.
 
+The next command is offered in the same cycle as the completion of the one
+before it, with the entry that completion takes counted against the room.
+The update engine is idle from that cycle on, so back-to-back SEARCH
+commands can run at one every 16 cycles, and INSERT, DELETE and MODIFY
+that write at one every 32 (a PROBE and a WRITE slot).
+
 The register file decodes each AXI address in the cycle it is accepted,
 one cycle before the access is performed. A read then selects its word
 with a flat AND-OR of registered selects, and the doorbell, CPL_POP, the

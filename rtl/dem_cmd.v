@@ -259,11 +259,15 @@ module dem_cmd (
   wire cmd_next_bad;
 
   // Issue
-  wire cmd_table_ready;
+  reg cmd_table_ready;
   wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed;
   wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed_next;
   reg cmd_cpl_room;
-  wire cmd_issue_open;
+  reg cmd_cpl_room_two;
+  wire cmd_issue_base;
+  wire cmd_issue_idle;
+  wire cmd_issue_plain;
+  wire cmd_issue_walk;
   wire cmd_op_transfer;
   wire cmd_local_done;
 
@@ -475,7 +479,6 @@ module dem_cmd (
 
   // Issue: a command starts only with a completion entry free beyond those
   // held for REHASH answers still owed
-  assign cmd_table_ready = bkt_init_done && hash_ready;
   assign cmd_cplq_claimed = {1'b0, cmd_cplq_level} + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} +
       {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
 
@@ -490,20 +493,35 @@ module dem_cmd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_cpl_room <= 1'b1;
+      cmd_table_ready  <= 1'b0;
+      cmd_cpl_room     <= 1'b1;
+      cmd_cpl_room_two <= 1'b1;
     end else begin
-      cmd_cpl_room <= (cmd_cplq_claimed_next < CPLQ_LIMIT);
+      cmd_table_ready  <= bkt_init_done && hash_ready;
+      cmd_cpl_room     <= (cmd_cplq_claimed_next < CPLQ_LIMIT);
+      cmd_cpl_room_two <= (cmd_cplq_claimed_next < CPLQ_LIMIT - 1'b1);
     end
   end
 
-  assign cmd_issue_open = cmd_slice_valid && cmd_table_ready && !cmd_wait_op && cmd_cpl_room;
+  // The next command may start in the cycle the completion of the one before
+  // it arrives, which keeps back-to-back SEARCH commands at one per 16
+  // cycles. The entry that completion takes then counts against the room.
+  // Every completion has an owner, and a plain one belongs to the command in
+  // flight if there is one, so the handshake is a choice among three terms
+  // made from our own flops by the two completion flags alone.
+  assign cmd_issue_base = cmd_slice_valid && cmd_table_ready && !cmd_next_bad;
+  assign cmd_issue_idle = cmd_issue_base && !cmd_wait_op && cmd_cpl_room;
+  assign cmd_issue_plain = cmd_issue_base && cmd_cpl_room_two;
+  assign cmd_issue_walk = cmd_issue_base && !cmd_wait_op && cmd_cpl_room_two;
 
-  assign cmd_op_valid = cmd_issue_open && !cmd_next_bad;
+  assign cmd_op_valid = !upd_cpl_valid ? cmd_issue_idle :
+      upd_cpl_rehash ? cmd_issue_walk : cmd_issue_plain;
   assign cmd_op_transfer = cmd_op_valid && upd_op_ready;
 
   // A refused descriptor is answered here, but not in a cycle in which the
   // update engine delivers a completion, because the queue takes one a cycle.
-  assign cmd_local_done = cmd_issue_open && cmd_next_bad && !upd_cpl_valid;
+  assign cmd_local_done = cmd_slice_valid && cmd_table_ready && cmd_next_bad && !cmd_wait_op &&
+      cmd_cpl_room && !upd_cpl_valid;
   assign cmd_cmdq_pop = cmd_op_transfer || cmd_local_done;
 
   // Completion owners. An ordinary command is owed one completion

@@ -252,7 +252,8 @@ module dem_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_op_valid |-> bkt_init_done && hash_ready);
 
   a_op_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_op_valid |-> !cmd_wait_op);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_op_valid |-> !cmd_wait_op || (upd_cpl_valid && !upd_cpl_rehash));
 
   a_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
