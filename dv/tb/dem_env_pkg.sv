@@ -226,6 +226,9 @@ package dem_env_pkg;
     endfunction
   endclass
 
+  `include "dem_txn.svh"
+  `include "dem_cov.svh"
+
   // AXI4-Lite master, one write and one read in flight
   class dem_axil_master;
     virtual dem_axil_if vif;
@@ -240,8 +243,13 @@ package dem_env_pkg;
     longint unsigned writes;
     longint unsigned reads;
 
-    local semaphore write_lock;
-    local semaphore read_lock;
+    // Random pacing patterns replace the fixed pace while use_patterns is set
+    bit use_patterns;
+    dem_axi_pattern pattern;
+    local int unsigned pattern_left;
+
+    local std::semaphore write_lock;
+    local std::semaphore read_lock;
 
     function new(virtual dem_axil_if vif, virtual dem_sys_if sys, dem_rng rng);
       this.vif = vif;
@@ -252,6 +260,9 @@ package dem_env_pkg;
       max_stall = 4;
       writes = 0;
       reads = 0;
+      use_patterns = 1'b0;
+      pattern = new();
+      pattern_left = 0;
       write_lock = new(1);
       read_lock = new(1);
     endfunction
@@ -275,12 +286,22 @@ package dem_env_pkg;
       vif.rready  <= 1'b0;
     endfunction
 
-    // Response ready for the coming edge, never low for more than max_stall edges
-    local function bit draw_ready(ref int unsigned stalled);
+    // Response ready for the coming edge, never low for more than stall_limit edges
+    local function bit draw_ready(ref int unsigned stalled, input int unsigned percent,
+                                  input int unsigned stall_limit);
       bit ready;
-      ready   = rng.percent(ready_percent) || stalled >= max_stall;
+      ready   = rng.percent(percent) || stalled >= stall_limit;
       stalled = ready ? 0 : stalled + 1;
       return ready;
+    endfunction
+
+    // A new pattern once the current one has served its transactions
+    local function void next_pattern();
+      if (pattern_left == 0) begin
+        if (pattern.randomize() == 0) dem_log::error("AXI: cannot draw a pacing pattern");
+        pattern_left = pattern.life;
+      end
+      pattern_left--;
     endfunction
 
     // AW and W in random order (AW first, W first or together). The cycle
@@ -299,13 +320,20 @@ package dem_env_pkg;
       bit w_pending;
 
       write_lock.get();
-      order = rng.below(3);
-      aw_delay = rng.below(max_delay + 1);
-      w_delay = rng.below(max_delay + 1);
+      if (use_patterns) begin
+        next_pattern();
+        order = (pattern.write_order == ORDER_ANY) ? rng.below(3) : int'(pattern.write_order);
+        aw_delay = rng.below(pattern.aw_delay_max + 1);
+        w_delay = rng.below(pattern.w_delay_max + 1);
+      end else begin
+        order = rng.below(3);
+        aw_delay = rng.below(max_delay + 1);
+        w_delay = rng.below(max_delay + 1);
+      end
       aw_wait = int'(aw_delay);
       w_wait = int'(w_delay);
-      if (order == 0) w_wait = -1;
-      else if (order == 1) aw_wait = -1;
+      if (order == ORDER_AW_FIRST) w_wait = -1;
+      else if (order == ORDER_W_FIRST) aw_wait = -1;
       else w_wait = aw_wait;
       aw_on = 1'b0;
       w_on = 1'b0;
@@ -359,7 +387,8 @@ package dem_env_pkg;
       // Response
       stalled = 0;
       while (!aborted) begin
-        vif.bready <= draw_ready(stalled);
+        vif.bready <= use_patterns ? draw_ready(stalled, pattern.b_ready_percent,
+            pattern.b_stall_max) : draw_ready(stalled, ready_percent, max_stall);
         @(posedge vif.clk);
         if (!sys.rst_n) begin
           aborted = 1'b1;
@@ -465,7 +494,12 @@ package dem_env_pkg;
       data = '0;
       resp = AXI_OKAY;
       cycle = 0;
-      delay = rng.below(max_delay + 1);
+      if (use_patterns) begin
+        next_pattern();
+        delay = rng.below(pattern.ar_delay_max + 1);
+      end else begin
+        delay = rng.below(max_delay + 1);
+      end
       repeat (delay) begin
         @(posedge vif.clk);
         if (!sys.rst_n) aborted = 1'b1;
@@ -492,7 +526,8 @@ package dem_env_pkg;
       // Data
       stalled = 0;
       while (!aborted) begin
-        vif.rready <= draw_ready(stalled);
+        vif.rready <= use_patterns ? draw_ready(stalled, pattern.r_ready_percent,
+            pattern.r_stall_max) : draw_ready(stalled, ready_percent, max_stall);
         @(posedge vif.clk);
         if (!sys.rst_n) begin
           aborted = 1'b1;
@@ -533,7 +568,7 @@ package dem_env_pkg;
     local bit [31:0] shadow[bit [11:0]];
 
     // One descriptor is staged and rung at a time
-    local semaphore desc_lock;
+    local std::semaphore desc_lock;
 
     function new(dem_axil_master axi, dem_scoreboard sb, dem_rng rng, virtual dem_sys_if sys);
       this.axi = axi;
@@ -764,6 +799,7 @@ package dem_env_pkg;
           end
           if (resp == AXI_OKAY) begin
             doorbells++;
+            if ($test$plusargs("TRACE")) $display("TRACE %0d doorbell %s", cycle, dem_scoreboard::cmd_text(c));
             sb.doorbell(c, longint'(cycle));
             break;
           end
@@ -783,6 +819,7 @@ package dem_env_pkg;
     dem_scoreboard sb;
     dem_rng rng;
     virtual dem_sys_if sys;
+    dem_coverage cov;
 
     bit enabled;
     bit busy;
@@ -948,7 +985,10 @@ package dem_env_pkg;
 
     // A completion read and popped goes to the scoreboard and the counts
     function void deliver(dem_cpl_t cpl, longint unsigned info_cycle);
+      if ($test$plusargs("TRACE")) $display("TRACE %0d completion %s", info_cycle, dem_scoreboard::cpl_text(cpl));
+      if (cov != null) cov.completion(cpl);
       sb.completion(cpl, longint'(info_cycle));
+      if (cov != null) cov.applied();
       received.push_back(cpl);
       count++;
       status_count[cpl.status]++;
@@ -1107,47 +1147,13 @@ package dem_env_pkg;
 
     // An event read and popped goes to the scoreboard and the counts
     function void deliver(dem_evt_t evt, longint unsigned info_cycle);
+      if (cov != null) cov.learn_event(evt);
       sb.event_read(evt, longint'(info_cycle));
+      if (cov != null) cov.applied();
       received.push_back(evt);
       count++;
       status_count[evt.status]++;
       key_count[evt.key] = events_of(evt.key) + 1;
-    endfunction
-  endclass
-
-  // Keys offered on the lookup port
-  class dem_key_pool;
-    dem_key_t keys[$];
-    dem_key_t absent[$];
-    dem_key_t focus[$];
-    int unsigned absent_percent;
-    int unsigned focus_percent;
-    local bit known[dem_key_t];
-
-    function new();
-      absent_percent = 25;
-      focus_percent  = 0;
-    endfunction
-
-    function void add(dem_key_t key);
-      if (known.exists(key)) return;
-      known[key] = 1'b1;
-      keys.push_back(key);
-    endfunction
-
-    function void add_absent(dem_rng rng, int unsigned count);
-      repeat (count) absent.push_back(rng.key());
-    endfunction
-
-    function dem_key_t draw(dem_rng rng);
-      int unsigned roll;
-      roll = rng.below(100);
-      if (roll < focus_percent && focus.size() > 0) return focus[rng.below(focus.size())];
-      if ((roll < focus_percent + absent_percent || keys.size() == 0) && absent.size() > 0) begin
-        return absent[rng.below(absent.size())];
-      end
-      if (keys.size() > 0) return keys[rng.below(keys.size())];
-      return rng.key();
     endfunction
   endclass
 
@@ -1173,6 +1179,15 @@ package dem_env_pkg;
     dem_lkp_item_t script[$];
     local bit scripted;
 
+    // Random bursts replace valid_percent and the pool's absent share while
+    // use_bursts is set. False digest keys are rebuilt at the start of a
+    // burst that asks for them.
+    bit use_bursts;
+    dem_lkp_burst burst;
+    longint unsigned bursts;
+    local int unsigned burst_left;
+    local int unsigned idle_left;
+
     function new(virtual dem_lkp_if vif, dem_rng rng, dem_key_pool pool);
       this.vif = vif;
       this.rng = rng;
@@ -1180,6 +1195,12 @@ package dem_env_pkg;
       enabled = 1'b0;
       valid_percent = 100;
       tag = '0;
+      use_bursts = 1'b0;
+      burst = new();
+      burst.gaps = 1'b1;
+      bursts = 0;
+      burst_left = 0;
+      idle_left = 0;
       vif.valid <= 1'b0;
       vif.key   <= '0;
       vif.tag   <= '0;
@@ -1196,20 +1217,69 @@ package dem_env_pkg;
       end
     endfunction
 
+    local function void next_burst();
+      if (burst.randomize() == 0) dem_log::error("lookup driver: cannot draw a burst");
+      bursts++;
+      burst_left = burst.length;
+      idle_left  = burst.idle;
+      if (burst.false_percent > 0) pool.refresh_false(rng, 4, 32);
+    endfunction
+
+    // Key of a burst lookup: focus keys first, then the burst's mix
+    local function dem_key_t burst_key();
+      int unsigned roll;
+      roll = rng.below(100);
+      if (roll < pool.focus_percent && pool.focus.size() > 0) begin
+        return pool.focus[rng.below(pool.focus.size())];
+      end
+      roll = rng.below(100);
+      if (roll < burst.hit_percent && pool.keys.size() > 0) return pool.keys[rng.below(pool.keys.size())];
+      if (roll < burst.hit_percent + burst.false_percent && pool.false_keys.size() > 0) begin
+        return pool.false_keys[rng.below(pool.false_keys.size())];
+      end
+      if (pool.absent.size() > 0) return pool.absent[rng.below(pool.absent.size())];
+      return rng.key();
+    endfunction
+
+    // Whether a burst lookup is offered in the coming cycle
+    local function bit burst_valid();
+      if (burst_left == 0 && idle_left == 0) next_burst();
+      if (burst_left == 0) begin
+        idle_left--;
+        return 1'b0;
+      end
+      burst_left--;
+      return rng.percent(burst.valid_percent);
+    endfunction
+
     // Drives the lookup for the coming edge
     function void offer();
+      bit valid;
       scripted = 1'b0;
       if (enabled && script.size() > 0) begin
+        valid = 1'b1;
         vif.valid <= 1'b1;
         vif.key   <= script[0].key;
         vif.tag   <= script[0].tag;
         scripted = 1'b1;
-      end else if (enabled && rng.percent(valid_percent)) begin
-        vif.valid <= 1'b1;
-        vif.key   <= pool.draw(rng);
-        vif.tag   <= (profiles.size() > 0) ? tag_for(profiles[rng.below(profiles.size())]) : tag;
-        tag++;
+      end else if (enabled && use_bursts) begin
+        valid = burst_valid();
+        if (valid) begin
+          vif.valid <= 1'b1;
+          vif.key   <= burst_key();
+          vif.tag   <= (profiles.size() > 0) ? tag_for(profiles[rng.below(profiles.size())]) : tag;
+          tag++;
+        end
       end else begin
+        valid = enabled && rng.percent(valid_percent);
+        if (valid) begin
+          vif.valid <= 1'b1;
+          vif.key   <= pool.draw(rng);
+          vif.tag   <= (profiles.size() > 0) ? tag_for(profiles[rng.below(profiles.size())]) : tag;
+          tag++;
+        end
+      end
+      if (!valid) begin
         vif.valid <= 1'b0;
         vif.key   <= rng.key();
         vif.tag   <= 16'(rng.next());
@@ -1235,6 +1305,7 @@ package dem_env_pkg;
     virtual dem_lkp_if vif;
     virtual dem_sys_if sys;
     dem_scoreboard sb;
+    dem_coverage cov;
 
     longint unsigned accepted;
     longint unsigned results;
@@ -1365,6 +1436,7 @@ package dem_env_pkg;
               outcome = !res.hit ? OUTCOME_MISS : res.stash ? OUTCOME_STASH : int'(res.way);
               watch_counts[watch_index[accept_key[0]]*OUTCOMES+outcome]++;
             end
+            if (cov != null) cov.lookup(accept_key[0], res);
             void'(accept_cycle.pop_front());
             void'(accept_tag.pop_front());
             void'(accept_key.pop_front());
@@ -1397,61 +1469,6 @@ package dem_env_pkg;
       end
     endtask
 
-  endclass
-
-  // Random commands over a set of keys
-  class dem_cmd_gen;
-    dem_rng rng;
-    dem_key_pool pool;
-    dem_key_t universe[$];
-
-    int unsigned insert_weight;
-    int unsigned delete_weight;
-    int unsigned modify_weight;
-    int unsigned search_weight;
-
-    // Chance that an INSERT takes a new key, and that any other command names an absent one
-    int unsigned fresh_percent;
-    int unsigned absent_percent;
-
-    function new(dem_rng rng, dem_key_pool pool);
-      this.rng = rng;
-      this.pool = pool;
-      insert_weight = 40;
-      delete_weight = 20;
-      modify_weight = 15;
-      search_weight = 25;
-      fresh_percent = 30;
-      absent_percent = 5;
-    endfunction
-
-    function void add(dem_key_t key);
-      universe.push_back(key);
-      pool.add(key);
-    endfunction
-
-    function dem_cmd_t next();
-      dem_cmd_t c;
-      int unsigned roll;
-      c = '{default: '0};
-      roll = rng.below(insert_weight + delete_weight + modify_weight + search_weight);
-      if (roll < insert_weight) c.opcode = DEM_OP_INSERT;
-      else if (roll < insert_weight + delete_weight) c.opcode = DEM_OP_DELETE;
-      else if (roll < insert_weight + delete_weight + modify_weight) c.opcode = DEM_OP_MODIFY;
-      else c.opcode = DEM_OP_SEARCH;
-
-      if (universe.size() == 0 || (c.opcode == DEM_OP_INSERT && rng.percent(fresh_percent))) begin
-        c.key = rng.key();
-        add(c.key);
-      end else if (c.opcode != DEM_OP_INSERT && pool.absent.size() > 0 &&
-                   rng.percent(absent_percent)) begin
-        c.key = pool.absent[rng.below(pool.absent.size())];
-      end else begin
-        c.key = universe[rng.below(universe.size())];
-      end
-      c.action = rng.action();
-      return c;
-    endfunction
   endclass
 
   // One line of a crafted keys file
@@ -1569,10 +1586,14 @@ package dem_env_pkg;
     dem_key_pool pool;
     dem_lkp_driver lkp_drv;
     dem_lkp_monitor lkp_mon;
+    dem_key_maker maker;
+    dem_coverage cov;
+    dem_axil_monitor axi_mon;
 
     function new(virtual dem_sys_if sys, virtual dem_axil_if axil, virtual dem_lkp_if lkp,
                  bit [63:0] seed);
       dem_rng evt_rng;
+      dem_rng maker_rng;
       this.sys = sys;
       rng = new(seed);
       model = new();
@@ -1588,6 +1609,18 @@ package dem_env_pkg;
       // Seeded apart from rng, so the other streams stay as they were
       evt_rng = new(seed ^ 64'h5EED_0F0E_7E47_0001);
       evt_poller = new(sw, sb, evt_rng, sys);
+      maker_rng = new(seed ^ 64'h5EED_0F0E_7E47_0002);
+      maker = new(model, maker_rng);
+      pool.maker = maker;
+      axi.pattern.srandom(32'(maker_rng.next()));
+      lkp_drv.burst.srandom(32'(maker_rng.next()));
+
+      // Coverage, sampled by the pollers and monitors
+      cov = new(model, sb, maker);
+      poller.cov = cov;
+      evt_poller.cov = cov;
+      lkp_mon.cov = cov;
+      axi_mon = new(axil, sys, cov);
       axi.idle();
     endfunction
 
@@ -1597,6 +1630,7 @@ package dem_env_pkg;
         evt_poller.run();
         lkp_drv.run();
         lkp_mon.run();
+        axi_mon.run();
       join_none
     endtask
 
@@ -1613,6 +1647,9 @@ package dem_env_pkg;
       poller.clear();
       evt_poller.clear();
       lkp_mon.flush();
+      cov.reset();
+      maker.reset();
+      pool.false_keys.delete();
     endtask
 
     task reset_release();
@@ -1921,41 +1958,271 @@ package dem_env_pkg;
     endtask
   endclass
 
-  // Mixed commands over repeated keys, lookups every cycle, AXI back-pressure
+  // Constrained-random phases of commands, lookup bursts and AXI pacing,
+  // with LOADPOLY and REHASH, colliding keys, full queues, learning in the
+  // flow build and resets at random points. Unless queue_rehash is set, a
+  // REHASH is rung only once every command before it has completed.
   class dem_test_random extends dem_test;
-    function new();
-      super.new("random");
-      max_cycles = 1_000_000;
+    bit queue_rehash;
+    dem_cmd_gen gen;
+    dem_phase_item phase;
+    dem_reset_point reset_point;
+
+    // Completion counts over every phase, resets included
+    longint unsigned status_total[16];
+    longint unsigned completions_total;
+    longint unsigned doorbells_total;
+    int unsigned resets;
+
+    local int learn_profiles[$];
+
+    function new(string name = "random", bit queue_rehash = 1'b0);
+      super.new(name);
+      this.queue_rehash = queue_rehash;
+      max_cycles = 4_000_000;
     endfunction
 
-    task run();
-      dem_cmd_gen gen;
-      longint unsigned commands;
-      commands = 64'(arg("COMMANDS", 600));
-      gen = new(env.rng.split(10), env.pool);
+    // Command mix and key sources of a phase
+    function void set_mix(dem_phase_mix_e mix);
+      gen.insert_weight = 40;
+      gen.delete_weight = 20;
+      gen.modify_weight = 15;
+      gen.search_weight = 25;
+      gen.loadpoly_weight = 0;
+      gen.rehash_weight = 0;
+      gen.badcmd_weight = 1;
       gen.fresh_percent = 25;
-      env.axi.set_pace(3, 60);
+      gen.absent_percent = 10;
+      gen.colliding_percent = 5;
+      env.maker.anchor_count = 2;
+      env.maker.share_percent = 70;
+      case (mix)
+        PHASE_INSERTS: begin
+          gen.insert_weight = 70;
+          gen.fresh_percent = 60;
+        end
+        PHASE_CROWD: begin
+          gen.insert_weight = 60;
+          gen.delete_weight = 10;
+          gen.colliding_percent = 70;
+          env.maker.anchor_count = 1;
+          env.maker.share_percent = 85;
+        end
+        PHASE_REHASH: begin
+          gen.rehash_weight = 8;
+          gen.colliding_percent = 40;
+          gen.badcmd_weight = 4;
+          env.maker.anchor_count = 1;
+          env.maker.share_percent = 85;
+        end
+        PHASE_CONTROL: begin
+          gen.loadpoly_weight = 8;
+          gen.rehash_weight = 5;
+          gen.badcmd_weight = 4;
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Counts of the epoch a reset is about to end
+    function void tally();
+      foreach (env.poller.status_count[i]) status_total[i] += env.poller.status_count[i];
+      completions_total += env.poller.count;
+      doorbells_total += env.sw.doorbells;
+    endfunction
+
+    // A read or write of an unmapped offset answers SLVERR, a read with 0
+    task automatic stray_access();
+      bit [11:0] addr;
+      bit [31:0] value;
+      bit [1:0] resp;
+      do addr = 12'(env.rng.next()); while (reg_kind(addr) != REG_UNMAPPED);
+      if (env.rng.percent(50)) begin
+        env.sw.read(addr, value, resp);
+        dem_log::check(!env.sys.rst_n || (resp == AXI_SLVERR && value == 0), $sformatf(
+            "random: unmapped read of %h answered %0d with %h", addr, resp, value));
+      end else begin
+        env.sw.write(addr, 32'(env.rng.next()), resp);
+        dem_log::check(!env.sys.rst_n || resp == AXI_SLVERR, $sformatf(
+            "random: unmapped write of %h answered %0d", addr, resp));
+      end
+    endtask
+
+    // Commands from gen until count are sent or traffic_stop is set
+    task automatic phase_traffic(longint unsigned count);
+      dem_cmd_t c;
+      bit [1:0] resp;
+      traffic_busy = 1'b1;
+      traffic_sent = 0;
+      while (!traffic_stop && traffic_sent < count) begin
+        if (env.rng.percent(2)) stray_access();
+        c = gen.next();
+        if (c.opcode == DEM_OP_REHASH && !queue_rehash) begin
+          while (env.poller.count < env.sw.doorbells && !traffic_stop) @(posedge env.sys.clk);
+        end
+        env.sw.submit(c, resp);
+        if (resp == AXI_OKAY) traffic_sent++;
+        else if (!env.sys.rst_n) break;
+      end
+      traffic_busy = 1'b0;
+    endtask
+
+    task automatic wait_walk_idle();
+      bit [31:0] value;
+      forever begin
+        env.sw.read_ok(REG_STATUS, value);
+        if (value[9:8] != DEM_MIG_RUNNING || !env.sys.rst_n) break;
+        env.wait_cycles(200);
+      end
+    endtask
+
+    // Learning under one to three profiles; lookups also come under profiles that are off
+    task automatic learning_on();
+      int profile;
+      learn_profiles.delete();
+      repeat (env.rng.range(1, 3)) begin
+        profile = int'(env.rng.below(DEM_PROFILES));
+        if (!(profile inside {learn_profiles})) learn_profiles.push_back(profile);
+      end
+      foreach (learn_profiles[i]) env.sw.set_profile(learn_profiles[i], 1'b1, env.rng.action());
+      env.lkp_drv.profiles.delete();
+      foreach (learn_profiles[i]) env.lkp_drv.profiles.push_back(4'(learn_profiles[i]));
+      env.lkp_drv.profiles.push_back(4'(env.rng.below(DEM_PROFILES)));
+      env.evt_poller.enabled = 1'b1;
+    endtask
+
+    // Learning off and its inserts settled, so a later walk start meets none
+    task automatic learning_off();
+      foreach (learn_profiles[i]) env.sw.write_ok(REG_LRN_PROFILE + 12'(16 * learn_profiles[i]), 32'h0);
+      learn_profiles.delete();
+      env.wait_cycles(SPEC_LATENCY + 64);
+      env.settle(1'b0);
+    endtask
+
+    // Software stops popping completions for a while, so both queues fill,
+    // and reads LEVELS meanwhile
+    task automatic stall_completions(int unsigned after, int unsigned cycles);
+      bit [31:0] value;
+      longint unsigned start;
+      env.wait_cycles(after);
+      if (!traffic_busy) return;
+      env.poller.pause();
+      start = env.sys.cycle;
+      while (env.sys.cycle - start < 64'(cycles) && env.sys.rst_n) begin
+        env.sw.read_ok(REG_LEVELS, value);
+        env.wait_cycles(env.rng.range(50, 200));
+      end
+      env.poller.enabled = 1'b1;
+    endtask
+
+    task automatic reset_at(dem_reset_point point);
+      bit [31:0] value;
+      int unsigned waited;
+      if (point.moment == RESET_IN_WALK) begin
+        waited = 0;
+        do begin
+          env.sw.read_ok(REG_STATUS, value);
+          waited += 100;
+          if (value[9:8] == DEM_MIG_IDLE) env.wait_cycles(100);
+        end while (value[9:8] == DEM_MIG_IDLE && waited < 20_000 && traffic_busy);
+      end
+      env.wait_cycles(point.delay);
+      tally();
+      traffic_stop = 1'b1;
+      env.reset_assert();
+      env.wait_cycles(point.hold);
+      while (traffic_busy) @(posedge env.sys.clk);
+      traffic_stop = 1'b0;
+      env.reset_release();
+      if (point.moment == RESET_IN_INIT) begin
+        env.wait_cycles(point.delay);
+        env.reset(point.hold);
+      end
+      env.wait_ready();
+      gen.restart();
+      learn_profiles.delete();
+      env.lkp_drv.profiles.delete();
+      resets++;
+      $display("random: reset %0d %s, held %0d cycles", resets, point.moment.name(), point.hold);
+    endtask
+
+    task run();
+      int unsigned phases;
+      int unsigned sent;
+      longint unsigned lookups;
+
+      phases = arg("PHASES", 6);
+      gen = new(env.rng.split(10), env.pool);
+      phase = new();
+      phase.srandom(32'(env.rng.next()));
+      phase.learn_allowed = (DEM_LEARN != 0);
+      reset_point = new();
+      reset_point.srandom(32'(env.rng.next()));
+      reset_point.chance = arg("RESET_PERCENT", 35);
+      foreach (status_total[i]) status_total[i] = 0;
+      completions_total = 0;
+      doorbells_total = 0;
+      resets = 0;
+
+      env.axi.use_patterns = 1'b1;
       env.poller.max_gap = 8;
-      env.pool.absent_percent = 20;
-      env.lkp_drv.valid_percent = 100;
+      env.lkp_drv.use_bursts = 1'b1;
       env.lkp_drv.enabled = 1'b1;
-      traffic(gen, commands);
+
+      for (int index = 0; index < int'(phases); index++) begin
+        if (phase.randomize() == 0) dem_log::error("random: cannot draw a phase");
+        if (reset_point.randomize() == 0) dem_log::error("random: cannot draw a reset point");
+        if (index == int'(phases) - 1) reset_point.enabled = 1'b0;
+        set_mix(phase.mix);
+        $display("random: phase %0d %s, %0d commands, learning %0d, completions held %0d cycles, reset %s",
+            index, phase.mix.name(), phase.commands, phase.learning, phase.stall_cycles,
+            reset_point.enabled ? reset_point.moment.name() : "none");
+        if (phase.learning) begin
+          gen.rehash_weight = 0;
+          wait_walk_idle();
+          learning_on();
+        end
+
+        // Busy from here, as the forked traffic starts only once this thread waits
+        traffic_busy = 1'b1;
+        fork
+          phase_traffic(64'(phase.commands));
+        join_none
+        if (phase.stall_cycles > 0) stall_completions(phase.stall_after, phase.stall_cycles);
+        if (reset_point.enabled) begin
+          reset_at(reset_point);
+        end else begin
+          while (traffic_busy) @(posedge env.sys.clk);
+          if (phase.learning) learning_off();
+          env.drain();
+        end
+      end
       env.drain();
       env.wait_cycles(100);
+      tally();
 
-      $display("random: %0d commands, %0d refused doorbells, %0d lookups (%0d hits, %0d misses)",
-          env.sw.doorbells, env.sw.refused, env.lkp_mon.results,
-          env.lkp_mon.way_hits + env.lkp_mon.stash_hits, env.lkp_mon.misses);
-      $display("random: OK %0d, EXISTS %0d, NOTFOUND %0d, HIT %0d, MISS %0d",
-          env.poller.status_count[DEM_ST_OK], env.poller.status_count[DEM_ST_EXISTS],
-          env.poller.status_count[DEM_ST_NOTFOUND], env.poller.status_count[DEM_ST_HIT],
-          env.poller.status_count[DEM_ST_MISS]);
-      dem_log::check(env.poller.count == commands,
-          $sformatf("random: %0d completions for %0d commands", env.poller.count, commands));
-      dem_log::check(env.poller.status_count[DEM_ST_OK] > 0 &&
-          env.poller.status_count[DEM_ST_EXISTS] > 0 &&
-          env.poller.status_count[DEM_ST_NOTFOUND] > 0 && env.poller.status_count[DEM_ST_HIT] > 0 &&
-          env.poller.status_count[DEM_ST_MISS] > 0, "random: some status never came up");
+      lookups = env.lkp_mon.results;
+      $display("random: %0d phases, %0d resets, %0d commands, %0d refused doorbells, %0d lookups in %0d bursts",
+          phases, resets, doorbells_total, env.sw.refused, lookups, env.lkp_drv.bursts);
+      $display("random: OK %0d, EXISTS %0d, STASHED %0d, FULL %0d, NOTFOUND %0d, HIT %0d, MISS %0d",
+          status_total[DEM_ST_OK], status_total[DEM_ST_EXISTS], status_total[DEM_ST_STASHED],
+          status_total[DEM_ST_FULL], status_total[DEM_ST_NOTFOUND], status_total[DEM_ST_HIT],
+          status_total[DEM_ST_MISS]);
+      $display("random: BUSY %0d, STASHFULL %0d, BADCMD %0d, BADARG %0d; %0d learn events",
+          status_total[DEM_ST_BUSY], status_total[DEM_ST_STASHFULL], status_total[DEM_ST_BADCMD],
+          status_total[DEM_ST_BADARG], env.evt_poller.count);
+      $display("random: %0d AXI responses, %0d held back; %0d coverage samples",
+          env.axi_mon.write_responses + env.axi_mon.read_responses,
+          env.axi_mon.stalled_responses, env.cov.samples);
+      dem_log::check(env.poller.count == env.sw.doorbells, $sformatf(
+          "random: %0d completions for %0d doorbells since the last reset", env.poller.count,
+          env.sw.doorbells));
+      dem_log::check(gen.failures == 0, "random: the generator failed to draw");
+      dem_log::check(status_total[DEM_ST_OK] > 0 && status_total[DEM_ST_EXISTS] > 0 &&
+          status_total[DEM_ST_NOTFOUND] > 0 && status_total[DEM_ST_HIT] > 0 &&
+          status_total[DEM_ST_MISS] > 0, "random: some status never came up");
+      dem_log::check(env.axi_mon.stalled_responses > 0 && env.lkp_drv.bursts > 1,
+          "random: no AXI back-pressure or a single lookup burst");
     endtask
   endclass
 
@@ -2823,6 +3090,10 @@ package dem_env_pkg;
       end
       "random": begin
         random_test = new();
+        return random_test;
+      end
+      "random_queued_rehash": begin
+        random_test = new("random_queued_rehash", 1'b1);
         return random_test;
       end
       "errors": begin

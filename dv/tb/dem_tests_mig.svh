@@ -1,86 +1,5 @@
   // Migration tests: LOADPOLY and REHASH at the top level
 
-  // Keys whose CRC has chosen low bits in chosen ways. The CRC is affine in
-  // the key, so a target is met by flipping a combination of key bits that
-  // elimination finds once per set of ways.
-  class dem_crc_solver;
-    localparam int IMAGE_BITS = DEM_WAYS * DEM_CRC_BITS;
-    typedef bit [IMAGE_BITS-1:0] image_t;
-
-    local dem_model model;
-    local int low_bits[DEM_WAYS];
-    local image_t rows[$];
-    local dem_key_t combos[$];
-    local int pivots[$];
-
-    // bits[w] low CRC bits are set in way w, none where it is 0
-    function new(dem_model model, int bits[DEM_WAYS]);
-      image_t zero_image;
-      image_t image;
-      dem_key_t combo;
-      this.model = model;
-      low_bits = bits;
-      zero_image = image_of('0);
-      for (int i = 0; i < DEM_KEY_BITS; i++) begin
-        combo = '0;
-        combo[i] = 1'b1;
-        image = image_of(combo) ^ zero_image;
-        foreach (rows[r]) begin
-          if (image[pivots[r]]) begin
-            image = image ^ rows[r];
-            combo = combo ^ combos[r];
-          end
-        end
-        if (image != '0) begin
-          for (int b = IMAGE_BITS - 1; b >= 0; b--) begin
-            if (image[b]) begin
-              pivots.push_back(b);
-              break;
-            end
-          end
-          rows.push_back(image);
-          combos.push_back(combo);
-        end
-      end
-    endfunction
-
-    function image_t image_of(dem_key_t key);
-      image_t image;
-      bit [31:0] part;
-      image = '0;
-      for (int w = 0; w < DEM_WAYS; w++) begin
-        if (low_bits[w] > 0) begin
-          part = model.crc(w, key) & dem_model::degree_mask(low_bits[w]);
-          image = image | (image_t'(part) << (w * DEM_CRC_BITS));
-        end
-      end
-      return image;
-    endfunction
-
-    // A key that differs from base in a combination of bits and whose CRC in
-    // each chosen way has the low bits of target[w]. Clear if there is none.
-    function bit find_key(dem_key_t base, bit [31:0] target[DEM_WAYS], output dem_key_t key);
-      image_t wanted;
-      bit [31:0] part;
-      wanted = '0;
-      for (int w = 0; w < DEM_WAYS; w++) begin
-        if (low_bits[w] > 0) begin
-          part = target[w] & dem_model::degree_mask(low_bits[w]);
-          wanted = wanted | (image_t'(part) << (w * DEM_CRC_BITS));
-        end
-      end
-      wanted = wanted ^ image_of(base);
-      key = base;
-      foreach (rows[r]) begin
-        if (wanted[pivots[r]]) begin
-          wanted = wanted ^ rows[r];
-          key = key ^ combos[r];
-        end
-      end
-      return wanted == '0;
-    endfunction
-  endclass
-
   // Hash configurations as the interface specification lists them after reset
   function automatic dem_cmd_t reset_config(int way);
     case (way)
@@ -145,6 +64,14 @@
       env.axi.set_pace(1, 80);
       env.poller.max_gap = 4;
       env.poller.read_all = 1'b1;
+    endfunction
+
+    // Random AXI pacing and lookup bursts; without gaps a lookup is offered
+    // in every cycle, as the rate checks need
+    function void random_traffic(bit gaps);
+      env.axi.use_patterns = 1'b1;
+      env.lkp_drv.use_bursts = 1'b1;
+      env.lkp_drv.burst.gaps = gaps;
     endfunction
 
     function bit same_place(dem_res_t a, dem_res_t b);
@@ -236,6 +163,7 @@
       int unsigned saved_focus_percent;
       int unsigned saved_valid_percent;
       bit saved_enabled;
+      bit saved_bursts;
       int unsigned passes;
       int unsigned index;
 
@@ -246,6 +174,8 @@
       saved_focus_percent = env.pool.focus_percent;
       saved_valid_percent = env.lkp_drv.valid_percent;
       saved_enabled = env.lkp_drv.enabled;
+      saved_bursts = env.lkp_drv.use_bursts;
+      env.lkp_drv.use_bursts = 1'b0;
       env.pool.focus_percent = 100;
       env.lkp_drv.valid_percent = 100;
       env.lkp_drv.enabled = 1'b1;
@@ -293,6 +223,7 @@
       env.pool.focus_percent = saved_focus_percent;
       env.lkp_drv.valid_percent = saved_valid_percent;
       env.lkp_drv.enabled = saved_enabled;
+      env.lkp_drv.use_bursts = saved_bursts;
     endtask
 
     // With the table at rest, every key the model holds gives one hit with
@@ -475,6 +406,7 @@
 
       // Walk with commands and a lookup offered in every cycle
       normal_pace();
+      random_traffic(1'b0);
       gen.insert_weight = 25;
       gen.delete_weight = 25;
       gen.modify_weight = 25;
@@ -705,6 +637,7 @@
       env.pool.absent_percent = 10;
       env.lkp_drv.enabled = 1'b1;
       normal_pace();
+      random_traffic(1'b1);
 
       start_rehash(0, spare, rehash);
       finish_rehash(rehash, DEM_ST_STASHFULL, cpl);
@@ -1031,6 +964,7 @@
       fill(arg("KEYS", DEM_BUCKETS));
       env.pool.absent_percent = 10;
       env.lkp_drv.enabled = 1'b1;
+      random_traffic(1'b1);
 
       // Round 0 rings the two alone; round 1 puts searches ahead of them so
       // both wait in the queue together
@@ -1152,6 +1086,7 @@
       fast_pace();
       fill(arg("KEYS", DEM_BUCKETS));
       normal_pace();
+      random_traffic(1'b1);
       env.pool.absent_percent = 10;
       env.lkp_drv.enabled = 1'b1;
       spare = DEM_WAYS - 1;
