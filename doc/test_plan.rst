@@ -1,0 +1,246 @@
+Dharan-EM test plan
+===================
+
+The block is verified at its top level by one class-based SystemVerilog
+testbench. It drives the AXI4-Lite slave and the lookup port, reads
+completions and learn events back through the registers, and checks every
+completion, event and lookup result against a transaction-level reference
+model of the table, the placement rule, the stash, the way roles and the
+migration walk. The model is written from the interface specification, and
+where it and the RTL disagree the specification decides which one is fixed.
+Assertions bound into the units check handshakes, queues and the table
+invariants in every run. The hash generator also has a testbench of its
+own, which is not covered here.
+
+Every test runs in both builds, in the simulator and in Verilator, on the
+fixed seeds listed in ``dv/tests/cases/seeds.txt``. A run is named
+``BUILD-TEST-SEED`` and started with ``make tb-sim-BUILD-TEST-SEED`` or
+``make tb-vlt-BUILD-TEST-SEED``.
+
+Stimulus
+--------
+
+Commands, lookup bursts, AXI pacing and reset points are transaction
+classes with random fields and constraints, drawn with ``randomize()``
+(``dv/tb/dem_txn.svh``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Draws
+   * - ``dem_cmd_item``
+     - The opcode by weight (the six commands and the unknown opcodes) and
+       the key source. An INSERT takes a fresh key, a colliding key or a
+       key of the pool; any other command an absent key, a colliding key or
+       a key of the pool. The key and action are filled in
+       ``post_randomize``.
+   * - ``dem_ctrl_item``
+     - The fields of a LOADPOLY or REHASH: legal, naming a way that the
+       roles refuse, or failing the descriptor checks, and for a legal
+       REHASH while a walk is paused, whether it resumes that walk. Fields
+       a command does not use carry random values.
+   * - ``dem_lkp_burst``
+     - A run of 64 to 1,024 cycles with a chance of a lookup in each, idle
+       cycles after it, and a mix of present, absent and false digest keys.
+       Without gaps every cycle offers a lookup, which the rate checks need.
+   * - ``dem_axi_pattern``
+     - Valid delays on AW, W and AR, the order of AW and W, and ready
+       patterns (chance and longest stall) on B and R, kept for 64 to 511
+       transactions.
+   * - ``dem_reset_point``
+     - Whether a phase ends in a reset, and where: in traffic, during a
+       walk, or in a second reset during table initialisation; and how long
+       ``rst_n`` is held.
+   * - ``dem_phase_item``
+     - One phase of the random test: its length, its command mix (balanced,
+       inserts, crowding one bucket set, REHASH, LOADPOLY with REHASH),
+       learning in the flow build, and a stretch in which software stops
+       popping completions.
+
+Keys are built against the model's table by ``dem_key_maker``. A colliding
+INSERT shares its candidate bucket with an anchor key in a random set of the
+candidate ways, sometimes with the anchor's digest too, so a few anchors fill
+their buckets and push later inserts into relocation, the stash and FULL. A
+false digest key is absent but has the bucket and digest of keys held in one
+to four probed ways. Both are found by Gaussian elimination over the CRC,
+which is affine in the key.
+
+Verilator manages about 100 ``randomize()`` calls a second, so bulk traffic
+does not call it per item. Each lookup cycle and each AXI transaction draws
+its values from a seeded splitmix generator within the current burst or
+pattern, and ``randomize()`` is called once per command, burst, pattern,
+phase and reset point.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Exercises
+   * - ``smoke``
+     - Each command once on a nearly empty table, with lookups running.
+   * - ``random``
+     - Six random phases of commands, lookup bursts and AXI patterns, with
+       colliding keys up to FULL, LOADPOLY and REHASH (walks that pause on
+       a full stash and resume), unknown opcodes and bad fields, stray
+       accesses to unmapped offsets, both queues filled while software
+       stops popping and reads ``LEVELS``, learning under random profiles
+       (flow build), and resets in traffic, during a walk and during
+       initialisation. A REHASH is rung only once every command ahead of it
+       has completed.
+   * - ``random_queued_rehash``
+     - The same, with REHASH rung behind commands still in the queue or
+       running. Not in ``seeds.txt`` yet (see below).
+   * - ``errors``
+     - Every word address, unmapped reads and writes, byte strobes,
+       read-only writes, unknown opcodes, bad LOADPOLY and REHASH fields,
+       LOADPOLY to an active way, the error bit and the interrupt, and both
+       queues filled until a doorbell is refused.
+   * - ``reset``
+     - Reset under traffic with a walk running, AXI access in the first
+       cycle after reset, reset values during initialisation, and a reset
+       during initialisation.
+   * - ``rate``
+     - 200,000 lookups with commands pending continuously and with none.
+   * - ``latency``
+     - One latency for way hits, stash hits, misses and a missing key whose
+       digest matches in all four candidate buckets.
+   * - ``occupancy_dr4``
+     - Random distinct keys until the first FULL, at full size.
+   * - ``delete_reinsert``
+     - A delete and reinsert into another way while lookups of the key are
+       in flight.
+   * - ``seq_order_dr7``
+     - Commands, moves and lookups ordered by sequence number during a walk.
+   * - ``regs``
+     - Every register's reset value, access, strobes, the interrupt and the
+       same-cycle cases of the AXI slave.
+   * - ``learn_b2b``
+     - Back-to-back misses of one new key, which learn it once.
+   * - ``learn_dr1``
+     - Learn inserts that end in FULL and EXISTS, learned again once space
+       is freed, and a CAM that fills and drains.
+   * - ``learn_full``
+     - A full event queue and a full CAM, with drops counted by the rule.
+   * - ``learn_mig``
+     - Learning under several profiles during a walk, with random commands.
+   * - ``rehash_fill85_dr3``, ``rehash_fill90_dr3``
+     - A walk at 85% and 90% fill under full lookup and command traffic.
+   * - ``rehash_swap_dr2``
+     - Lookups of the last moved keys in every cycle around the role change.
+   * - ``rehash_stashfull``
+     - A walk that pauses on an overloaded bucket with the stash full, a
+       resume with no room, and a resume that completes.
+   * - ``rehash_reset``
+     - Reset during a running and during a paused walk.
+   * - ``loadpoly_rehash_dr5``
+     - LOADPOLY and REHASH rung back to back.
+   * - ``rehash_busy_dr6``
+     - REHASH during a running walk, and the argument and role checks.
+   * - ``rehash_zlib``
+     - A spare loaded with zlib's crc32 and a walk into it.
+
+The random test, the migration tests and ``learn_mig`` take their commands
+from ``dem_cmd_gen``, which randomizes a ``dem_cmd_item`` for each.
+``rehash_fill85_dr3``, ``rehash_fill90_dr3``, ``rehash_stashfull``,
+``loadpoly_rehash_dr5`` and ``rehash_busy_dr6`` also use lookup bursts and
+AXI patterns; the fill tests keep a lookup in every cycle.
+
+Coverage
+--------
+
+Functional coverage is collected by covergroups in ``dv/tb/dem_cov.svh``,
+sampled by the completion and event pollers, the lookup monitor and an AXI
+monitor. Outcomes come from what software reads, what the ports show and the
+reference model, never from RTL signals. Crosses are plain, because
+Verilator ignores ``binsof``, so some cross bins cannot occur; the table
+below lists only the bins that must be hit. Coverage is read from
+Verilator's coverage data (a build with ``--coverage-user``), because its
+``get_coverage()`` returns 0.
+
+A few outcomes are worked out as follows:
+
+* An INSERT placed in a way is a relocation when the model's occupancy of
+  that bucket is unchanged once the model has applied the INSERT, because
+  the victim left the slot the key took. Otherwise it is a first choice.
+* A miss counts as a false digest match in n ways when the key was built by
+  ``dem_key_maker`` and n of its partner keys still sit, as the model has
+  them, in a probed way at the key's bucket with its digest. A random
+  absent key that happens to meet a digest counts as a plain miss.
+* A walk completion (OK or STASHFULL) counts as a resume when the last walk
+  completion since reset was STASHFULL.
+* A learn drop is seen when software reads ``CNT_LRN_CAM_DROP`` or
+  ``CNT_LRN_EVT_DROP`` and the value has grown. One key under two profiles
+  is seen when a key missed under two learn-enabled profiles before its
+  event was read.
+* Queue levels are seen when software reads ``LEVELS``, and a full command
+  queue also when a doorbell is refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_command.opcode_x_status``
+     - search_x_hit, search_x_miss, insert_x_ok, insert_x_exists,
+       insert_x_stashed, insert_x_full, delete_x_ok, delete_x_notfound,
+       modify_x_ok, modify_x_notfound, loadpoly_x_ok, loadpoly_x_busy,
+       loadpoly_x_badarg, rehash_x_ok, rehash_x_busy, rehash_x_stashfull,
+       rehash_x_badarg, unknown_x_badcmd
+     - random, errors, rehash_busy_dr6, rehash_stashfull
+   * - ``cg_insert.cp_place``
+     - first[0], first[1], first[2], first[3], first[4], relocated[0],
+       relocated[1], relocated[2], relocated[3], stashed, full
+     - random, occupancy_dr4, latency
+   * - ``cg_lookup.outcome_x_migration``
+     - hit_way[0]_x_idle, hit_way[1]_x_idle, hit_way[2]_x_idle,
+       hit_way[3]_x_idle, hit_way[4]_x_idle, stash_hit_x_idle, miss_x_idle,
+       false_digest[0]_x_idle, false_digest[1]_x_idle,
+       false_digest[2]_x_idle, false_digest[3]_x_idle,
+       hit_way[0]_x_running, hit_way[4]_x_running, stash_hit_x_running,
+       miss_x_running, false_digest[0]_x_running, hit_way[0]_x_paused,
+       hit_way[4]_x_paused, stash_hit_x_paused, miss_x_paused
+     - random, latency, rehash_fill85_dr3, rehash_stashfull
+   * - ``cg_control.opcode_x_result``
+     - loadpoly_x_ok, loadpoly_x_busy, loadpoly_x_badarg, rehash_x_ok,
+       rehash_x_busy, rehash_x_badarg, rehash_x_stashfull,
+       rehash_x_resumed_ok, rehash_x_resumed_stashfull
+     - random, errors, rehash_stashfull, rehash_busy_dr6
+   * - ``cg_learn.cp_outcome``
+     - ok, exists, stashed, full, cam_drop, event_drop, two_profiles
+     - learn_b2b, learn_dr1, learn_full, random (flow build only)
+   * - ``cg_axi.response_x_backpressure``
+     - read_okay_x_none, read_okay_x_stalled, write_okay_x_none,
+       write_okay_x_stalled, read_unmapped_x_none, read_unmapped_x_stalled,
+       write_unmapped_x_none, write_unmapped_x_stalled,
+       doorbell_refused_x_none, doorbell_refused_x_stalled
+     - random, errors, regs
+   * - ``cg_queue.cp_command``
+     - empty, partial, full
+     - random, errors, rate
+   * - ``cg_queue.cp_completion``
+     - empty, partial, full
+     - random, errors, regs
+   * - ``cg_queue.cp_event``
+     - empty, partial, full
+     - learn_full, regs (flow build only)
+
+The learn bins and ``cg_queue.cp_event`` apply to the flow build only; the
+host build has no learn unit.
+
+Known gaps
+----------
+
+``random_queued_rehash`` rings REHASH behind commands that are still queued
+or running, which the interface specification allows. It is registered in
+the testbench but not yet listed in ``seeds.txt``, because in both builds
+the update engine's checker ``a_cmd_one_at_a_time`` fails as soon as a
+REHASH waits behind another command (for example LOADPOLY of the spare
+followed at once by REHASH into it, or an INSERT followed by a REHASH). The
+completions and lookups in those runs still match the model. The ``random``
+test therefore rings a REHASH only on an idle queue.
