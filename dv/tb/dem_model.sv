@@ -586,6 +586,21 @@ class dem_model;
     return evt;
   endfunction
 
+  // Gives a key a different action without a number, for a learn insert
+  // whose action was read from a profile in the cycle it was rewritten. The
+  // key's recorded states take the action too.
+  function void settle_action(dem_key_t key, dem_action_t action);
+    dem_loc_t loc;
+    if (!where.exists(key)) return;
+    loc = where[key];
+    if (loc.stash) stash_action[loc.index] = action;
+    else slot_action[loc.way][loc.bucket][loc.slot] = action;
+    if (!history.exists(key)) return;
+    for (int i = 0; i < history[key].size(); i++) begin
+      if (history[key][i].state.hit) history[key][i].state.action = action;
+    end
+  endfunction
+
   // Takes a number with no effect, to step past one the testbench cannot place
   function void skip_number();
     take_seq();

@@ -48,6 +48,11 @@ class dem_scoreboard;
   // Profiles under which each key has missed
   local bit [DEM_PROFILES-1:0] learnable[dem_key_t];
 
+  // Actions a learn insert may have read from a profile being rewritten, and
+  // learned keys whose action is one of them until a hit shows which
+  local dem_action_t action_choices[DEM_PROFILES][$];
+  local dem_action_t open_actions[dem_key_t][$];
+
   // A walk started or resumed and has made no move yet
   local bit walk_start_open;
 
@@ -82,6 +87,8 @@ class dem_scoreboard;
     completion_marks.delete();
     horizons.delete();
     learnable.delete();
+    foreach (action_choices[p]) action_choices[p].delete();
+    open_actions.delete();
     in_flight.delete();
     waiting.delete();
     completion_top = 0;
@@ -120,6 +127,24 @@ class dem_scoreboard;
   function void profile_written(int profile, bit enable, dem_action_t action);
     profile_enabled[profile] = enable;
     profile_action[profile] = action;
+  endfunction
+
+  // While choices is not empty, a learn insert under profile may have read
+  // any of them, and its key takes the first until a hit shows its action
+  function void learn_action_choices(int profile, dem_action_t choices[$]);
+    action_choices[profile] = choices;
+  endfunction
+
+  // A hit on a key learned with an open action settles it if the action is one of the choices
+  local function void settle_action(dem_key_t key, bit hit, dem_action_t action);
+    if (!open_actions.exists(key) || !hit) return;
+    for (int i = 0; i < open_actions[key].size(); i++) begin
+      if (open_actions[key][i] == action) begin
+        model.settle_action(key, action);
+        break;
+      end
+    end
+    open_actions.delete(key);
   endfunction
 
   // Reports
@@ -405,6 +430,11 @@ class dem_scoreboard;
       end
       if (!model.refused(commands[index])) resolve_before(command_cycles[index]);
       command = commands[index];
+      if (command.opcode == DEM_OP_SEARCH) begin
+        settle_action(command.key, report.cpl.status == DEM_ST_HIT, report.cpl.action);
+      end else if (command.opcode == DEM_OP_MODIFY || command.opcode == DEM_OP_DELETE) begin
+        open_actions.delete(command.key);
+      end
       commands.delete(index);
       command_cycles.delete(index);
       if (!model.execute(command, expected)) begin
@@ -432,7 +462,14 @@ class dem_scoreboard;
       learns_at_walk_start++;
       note = " (the learn insert came between a walk start and its first move)";
     end
-    expected = model.learn(got.key, int'(got.profile), profile_action[got.profile]);
+    if (action_choices[got.profile].size() > 0) begin
+      expected = model.learn(got.key, int'(got.profile), action_choices[got.profile][0]);
+      if (expected.status == DEM_ST_OK || expected.status == DEM_ST_STASHED) begin
+        open_actions[got.key] = action_choices[got.profile];
+      end
+    end else begin
+      expected = model.learn(got.key, int'(got.profile), profile_action[got.profile]);
+    end
     if (got.status != expected.status || got.seq != expected.seq || got.way != expected.way ||
         got.bucket != expected.bucket || got.slot != expected.slot ||
         got.stash != expected.stash || got.stash_index != expected.stash_index) begin
@@ -477,6 +514,7 @@ class dem_scoreboard;
     string text;
     bit matched;
 
+    settle_action(lookup.key, lookup.got.hit, lookup.got.action);
     model.states_between(lookup.key, lookup.first, model.applied(), states);
     matched = 1'b0;
     text = "";
