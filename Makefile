@@ -13,7 +13,8 @@ include tools/tools.mk
 include tools/synth.mk
 
 # Test fragments of the testbench
-DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk
+DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk \
+  dv/coverage/coverage.mk
 TEST_TARGETS :=
 .DEFAULT_GOAL := all
 include $(DV_FRAGMENTS)
@@ -27,6 +28,7 @@ ci: check-tools
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(NPROC)
 
 check-tools:

@@ -1,0 +1,293 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point coverage of the RTL from Verilator's data files."""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+# Units and the modules they hold, by module name
+UNITS = [
+    ("dem_hash", re.compile(r"dem_hash(_\w+)?$")),
+    ("dem_bkt", re.compile(r"dem_bkt(_\w+)?$")),
+    ("dem_key", re.compile(r"dem_key(_\w+)?$")),
+    ("dem_upd", re.compile(r"dem_upd(_\w+)?$")),
+    ("dem_cmd", re.compile(r"dem_cmd(_\w+)?$")),
+    ("dem_mig", re.compile(r"dem_mig(_\w+)?$")),
+    ("dem_lrn", re.compile(r"dem_lrn(_\w+)?$")),
+    ("wrappers", re.compile(r"dem_(ram_sp|ram_macro|fifo|reset_sync)$")),
+    ("dem_top", re.compile(r"dem_top$")),
+]
+
+POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
+PLAN_ROW = re.compile(r"^\s*(?:\*\s+-|\|)?\s*``(cg_\w+\.\w+)``")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def unit_of(module):
+    for unit, pattern in UNITS:
+        if pattern.match(module):
+            return unit
+    return None
+
+
+def parse_fields(text, where):
+    """Splits one point's key text into its fields."""
+    fields = {}
+    for item in text.split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise CoverageError(f"{where}: field without a value: {item!r}")
+        name, value = item.split("\x02", 1)
+        fields[name] = value
+    return fields
+
+
+def parse_ranges(text, where):
+    lines = set()
+    for part in text.split(","):
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", part)
+        if not match:
+            raise CoverageError(f"{where}: bad line range {text!r}")
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+        lines.update(range(first, last + 1))
+    return lines
+
+
+def read_data(paths, rtl_dir):
+    """Sums every point over the data files and instances.
+
+    Returns the RTL points keyed by (file, line, column, type, comment), each
+    with its module, source lines and count, and the cover point bins keyed by
+    (group, point, bin).
+    """
+    rtl_points = {}
+    bins = collections.Counter()
+    rtl_prefix = rtl_dir.rstrip("/") + "/"
+    for path in paths:
+        with open(path, encoding="latin-1") as handle:
+            for number, raw in enumerate(handle, 1):
+                line = raw.rstrip("\n")
+                where = f"{path}:{number}"
+                if line.startswith("# SystemC::Coverage-"):
+                    continue
+                match = POINT_LINE.match(line)
+                if not match:
+                    raise CoverageError(f"{where}: cannot parse {line[:80]!r}")
+                fields = parse_fields(match.group(1), where)
+                count = int(match.group(2))
+                kind = fields.get("t")
+                page = fields.get("page", "")
+                if kind == "covergroup":
+                    group = page.split("/", 1)[-1]
+                    hier = fields.get("h", "")
+                    start = hier.find(group + ".")
+                    if not group or start < 0 or "bin" not in fields:
+                        raise CoverageError(f"{where}: cover point bin without group or name")
+                    point = hier[start + len(group) + 1:].split(".", 1)[0]
+                    bins[(group, point, fields["bin"])] += count
+                    continue
+                if kind not in ("line", "branch", "toggle", "expr", "user"):
+                    raise CoverageError(f"{where}: unknown point type {kind!r}")
+                source = fields.get("f", "")
+                if kind not in ("line", "branch") or not source.startswith(rtl_prefix):
+                    continue
+                for name in ("l", "n", "o"):
+                    if name not in fields:
+                        raise CoverageError(f"{where}: point without field {name!r}")
+                # Parameterized copies carry a suffix such as dem_fifo__W8_L4
+                module = page.split("/", 1)[-1].split("__", 1)[0]
+                key = (source, int(fields["l"]), int(fields["n"]), kind, fields["o"])
+                lines = parse_ranges(fields["S"], where) if "S" in fields else set()
+                entry = rtl_points.setdefault(key, {"module": module, "lines": set(), "count": 0})
+                if entry["module"] != module:
+                    raise CoverageError(f"{where}: {source} line {key[1]} in two modules")
+                entry["lines"] |= lines
+                entry["count"] += count
+    return rtl_points, bins
+
+
+def read_exclusions(path):
+    """Exclusions: file, occurrence, kind, source text and reason, tab separated."""
+    rules = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            parts = line.split("\t")
+            where = f"{path}:{number}"
+            if len(parts) != 5:
+                raise CoverageError(f"{where}: expected 5 tab-separated fields, got {len(parts)}")
+            source, occurrence, kind, text, reason = (part.strip() for part in parts)
+            if kind not in ("line", "branch", "all"):
+                raise CoverageError(f"{where}: kind must be line, branch or all")
+            if occurrence != "*" and not occurrence.isdigit():
+                raise CoverageError(f"{where}: occurrence must be a number or *")
+            if len(reason.split()) < 4:
+                raise CoverageError(f"{where}: an exclusion needs its reason")
+            rules.append((where, source, occurrence, kind, text))
+    return rules
+
+
+def resolve_exclusions(rules):
+    """Finds the source line of each exclusion; a rule that matches nothing fails."""
+    excluded = set()
+    for where, source, occurrence, kind, text in rules:
+        if not os.path.isfile(source):
+            raise CoverageError(f"{where}: no file {source}")
+        with open(source, encoding="utf-8") as handle:
+            matches = [n for n, line in enumerate(handle, 1) if line.strip() == text]
+        if occurrence != "*":
+            index = int(occurrence) - 1
+            matches = matches[index:index + 1] if 0 <= index < len(matches) else []
+        if not matches:
+            raise CoverageError(f"{where}: no line of {source} reads {text!r}")
+        for line in matches:
+            excluded.add((source, line, kind))
+    return excluded
+
+
+def is_excluded(excluded, source, line, kind):
+    return (source, line, kind) in excluded or (source, line, "all") in excluded
+
+
+def summarise(rtl_points, excluded):
+    """Per unit: covered and total source lines and branch points."""
+    line_hits = collections.defaultdict(dict)
+    branches = collections.defaultdict(lambda: [0, 0])
+    used_exclusions = set()
+    units_seen = set()
+    for (source, line, _, kind, comment), entry in rtl_points.items():
+        unit = unit_of(entry["module"])
+        if unit is None:
+            raise CoverageError(f"module {entry['module']} in {source} belongs to no unit")
+        units_seen.add(unit)
+        is_branch = kind == "branch" or comment != "block"
+        if kind == "line" and not is_excluded(excluded, source, line, "line"):
+            for covered in entry["lines"]:
+                old = line_hits[unit].get((source, covered), False)
+                line_hits[unit][(source, covered)] = old or entry["count"] > 0
+        elif kind == "line":
+            used_exclusions.add((source, line))
+        if is_branch and not is_excluded(excluded, source, line, "branch"):
+            branches[unit][1] += 1
+            branches[unit][0] += entry["count"] > 0
+        elif is_branch:
+            used_exclusions.add((source, line))
+    for source, line, _ in excluded:
+        if (source, line) not in used_exclusions:
+            raise CoverageError(f"exclusion of {source} line {line} matches no coverage point")
+    table = {}
+    for unit, _ in UNITS:
+        if unit not in units_seen:
+            continue
+        hits = line_hits[unit]
+        table[unit] = (sum(hits.values()), len(hits), branches[unit][0], branches[unit][1])
+    return table
+
+
+def read_plan(path):
+    points = []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            match = PLAN_ROW.match(line)
+            if match and match.group(1) not in points:
+                points.append(match.group(1))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", nargs="+", help="coverage data files")
+    parser.add_argument("--rtl", default="rtl", help="RTL folder as named in the data")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
+    parser.add_argument("--units", default=",".join(unit for unit, _ in UNITS),
+                        help="units that must have data")
+    parser.add_argument("--holes", help="file to list the uncovered points in")
+    args = parser.parse_args()
+
+    failures = []
+    try:
+        rtl_points, bins = read_data(args.data, args.rtl)
+        excluded = resolve_exclusions(read_exclusions(args.exclusions))
+        table = summarise(rtl_points, excluded)
+    except (CoverageError, OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        return 1
+
+    # Units
+    print(f"| Unit | Lines | Line % | Branches | Branch % |")
+    print(f"|---|---|---|---|---|")
+    totals = [0, 0, 0, 0]
+    for unit, (line_hit, line_total, branch_hit, branch_total) in table.items():
+        print(f"| {unit} | {line_hit} of {line_total} | {percent(line_hit, line_total):.1f} "
+              f"| {branch_hit} of {branch_total} | {percent(branch_hit, branch_total):.1f} |")
+        totals = [a + b for a, b in zip(totals, (line_hit, line_total, branch_hit, branch_total))]
+        if percent(line_hit, line_total) < args.target:
+            failures.append(f"{unit}: lines under {args.target:g}%")
+        if percent(branch_hit, branch_total) < args.target:
+            failures.append(f"{unit}: branches under {args.target:g}%")
+    print(f"| overall | {totals[0]} of {totals[1]} | {percent(totals[0], totals[1]):.1f} "
+          f"| {totals[2]} of {totals[3]} | {percent(totals[2], totals[3]):.1f} |")
+    if percent(totals[0], totals[1]) < args.target:
+        failures.append(f"overall: lines under {args.target:g}%")
+    if percent(totals[2], totals[3]) < args.target:
+        failures.append(f"overall: branches under {args.target:g}%")
+    for unit in args.units.split(","):
+        if unit and unit not in table:
+            failures.append(f"{unit}: no coverage data")
+    print(f"{len(excluded)} excluded source lines, listed in {args.exclusions}")
+
+    # Holes, for reading against the annotated sources
+    if args.holes:
+        with open(args.holes, "w", encoding="utf-8") as handle:
+            for (source, line, column, kind, comment), entry in sorted(rtl_points.items()):
+                branch_kind = "branch" if kind == "branch" or comment != "block" else "line"
+                if entry["count"] == 0 and not is_excluded(excluded, source, line, branch_kind):
+                    unit = unit_of(entry["module"])
+                    handle.write(f"{unit}\t{source}:{line}:{column}\t{kind}\t{comment}\n")
+
+    # Cover points of the test plan
+    if not os.path.isfile(args.plan):
+        failures.append(f"no test plan {args.plan}, so no cover point can be checked")
+    else:
+        planned = read_plan(args.plan)
+        if not planned:
+            failures.append(f"{args.plan} lists no cover point")
+        print()
+        print("| Cover point | Bins hit |")
+        print("|---|---|")
+        for name in planned:
+            group, point = name.split(".", 1)
+            counts = {b: c for (g, p, b), c in bins.items() if g == group and p == point}
+            empty = sorted(b for b, c in counts.items() if c == 0)
+            print(f"| {name} | {len(counts) - len(empty)} of {len(counts)} |")
+            if not counts:
+                failures.append(f"{name}: no bins in the coverage data")
+            elif empty:
+                failures.append(f"{name}: empty bins {', '.join(empty)}")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures:
+        print(f"coverage: {len(failures)} failures")
+        return 1
+    print("coverage: every unit and cover point meets its target")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
