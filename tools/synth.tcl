@@ -1,12 +1,12 @@
 # gatesyn script: one build at full size, with its netlist, timing and area reports
 #
 #   gatesyn tools/synth.tcl top T list F.f sdc F out DIR [threads N] [reset PORT]
-#           [source F].. [define NAME].. [keep MODULE].. [lib F].. [dont_use PATTERN]..
+#           [stages DIR] [source F].. [define NAME].. [keep MODULE].. [lib F].. [dont_use PATTERN]..
 
 set settings [dict create threads 8 reset rst_n source {} define {} keep {} lib {} dont_use {}]
 foreach {name value} $argv {
   switch -- $name {
-    top - list - sdc - out - threads - reset {
+    top - list - sdc - out - threads - reset - stages {
       dict set settings $name $value
     }
     source - define - keep - lib - dont_use {
@@ -84,7 +84,12 @@ set_layout_estimate -figures {pin_trees 4}
 set_design_rules -same_polarity
 read_sdc [dict get $settings sdc]
 
-synthesize
+# The inner stages guide the equivalence checker
+if {[dict exists $settings stages]} {
+  synthesize -stages [dict get $settings stages]
+} else {
+  synthesize
+}
 
 # Results
 write_netlist $out/$top.v
