@@ -11,9 +11,10 @@ MACRO_MODELS := $(wildcard rtl/macros/*.v)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # Test fragments of the testbench
-DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk
+DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk dv/gls/gls.mk
 TEST_TARGETS :=
 .DEFAULT_GOAL := all
 include $(DV_FRAGMENTS)

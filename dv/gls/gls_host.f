@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+rtl/include/host
++incdir+dv/tb
++define+DEM_SIZE_LAYOUT
+dv/gls/dem_gls_known.sv
+dv/tb/dem_tb_pkg.sv
+dv/tb/dem_tb_if.sv
+dv/tb/dem_env_pkg.sv
+dv/tb/tb.sv
