@@ -27,9 +27,15 @@ set_false_path -from [get_ports rst_n]
 # some 1,400 clear pins and a few data pins, so only paths from other
 # registers and ports are timed. The step before the clock tree
 # (reset_timing.tcl) takes this exception back once the resizer has buffered
-# that net. It names the synchronizer's output register by pattern, because
-# synthesis adds a suffix to register names.
-set reset_register [get_cells -quiet {u_reset_sync.sync_second* u_reset_sync/sync_second*}]
+# that net. The synchronizer's output register is found among the registers
+# by name, because synthesis adds a suffix to it and the flow names tie cells
+# after it.
+set reset_register {}
+foreach cell [all_registers -cells] {
+  if {[string match {u_reset_sync[./]sync_second*} [get_full_name $cell]]} {
+    lappend reset_register $cell
+  }
+}
 if {[llength $reset_register] != 1} {
   error "dem.sdc: expected one reset synchronizer output register, found [llength $reset_register]"
 }
