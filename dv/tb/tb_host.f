@@ -7,6 +7,7 @@ dv/sva/dem_hash_sva.sv
 dv/sva/dem_key_sva.sv
 dv/sva/dem_mig_sva.sv
 dv/sva/dem_ram_sp_sva.sv
+dv/sva/dem_table_sva.sv
 dv/sva/dem_top_sva.sv
 dv/sva/dem_upd_sva.sv
 dv/tb/dem_tb_pkg.sv
