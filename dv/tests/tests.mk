@@ -9,7 +9,7 @@ TB_RANDOM_START := reset
 
 # Tests that fail for a reason given in the README's known issues. They run
 # in every target as usual, but their failure does not fail the target.
-TB_KNOWN_FAIL ?= search_rate
+TB_KNOWN_FAIL ?=
 tb_known_fail = $(if $(filter $(call tb_test,$(1)),$(TB_KNOWN_FAIL)), \
   echo "KNOWN ISSUE tb_$(1) fails as listed in the README's known issues", exit 1)
 
