@@ -49,7 +49,28 @@ module dem_cmd_sva (
     cmd_rehash_open,
     cmd_rehash_walk,
     cmd_open_started,
-    cmd_cpl_for_walk
+    cmd_cpl_for_walk,
+    cmd_wr_data,
+    cmd_wr_strb,
+    cmd_doorbell,
+    cmd_cmdq_pop,
+    cmd_cmdq_full,
+    cmd_cmdq_level,
+    cmd_cnt_refused,
+    cmd_irq_error,
+    cmd_cplq_push_status,
+    cmd_cplq_empty,
+    cmd_head_tag,
+    cmd_head_opcode,
+    cmd_head_status,
+    cmd_head_seq,
+    cmd_head_way,
+    cmd_head_bucket,
+    cmd_head_slot,
+    cmd_head_stash,
+    cmd_head_stash_index,
+    cmd_head_action,
+    cmd_head_moves
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -64,6 +85,18 @@ module dem_cmd_sva (
   localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
   localparam logic [DEM_AXI_ADDR_BITS-1:0] LEARN_FIRST = 12'h300;
   localparam logic [DEM_AXI_ADDR_BITS-1:0] LEARN_LAST = 12'h4FF;
+  localparam integer CMDQ_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
+  localparam integer STRB_BITS = DEM_AXI_DATA_BITS / 8;
+  localparam integer ACTION_SPAN = DEM_ACTION_WORDS * DEM_AXI_DATA_BITS;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_IRQ_STATUS = 12'h018;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_DOORBELL = 12'h180;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_INFO = 12'h200;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_SEQ = 12'h204;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_LOC = 12'h208;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_MOVES = 12'h20C;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_ACTION = 12'h210;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_POP = 12'h21C;
+  localparam integer IRQ_ERROR_BIT = 2;
 
   input logic clk;
   input logic rst_n;
@@ -115,6 +148,32 @@ module dem_cmd_sva (
   input logic cmd_rehash_walk;
   input logic cmd_open_started;
   input logic cmd_cpl_for_walk;
+  input logic [DEM_AXI_DATA_BITS-1:0] cmd_wr_data;
+  input logic [STRB_BITS-1:0] cmd_wr_strb;
+  input logic cmd_doorbell;
+  input logic cmd_cmdq_pop;
+  input logic cmd_cmdq_full;
+  input logic [CMDQ_LEVEL_BITS-1:0] cmd_cmdq_level;
+  input logic [31:0] cmd_cnt_refused;
+  input logic cmd_irq_error;
+  input logic [DEM_STATUS_BITS-1:0] cmd_cplq_push_status;
+  input logic cmd_cplq_empty;
+  input logic [DEM_TAG_BITS-1:0] cmd_head_tag;
+  input logic [DEM_OPCODE_BITS-1:0] cmd_head_opcode;
+  input logic [DEM_STATUS_BITS-1:0] cmd_head_status;
+  input logic [DEM_SEQ_BITS-1:0] cmd_head_seq;
+  input logic [DEM_WAY_BITS-1:0] cmd_head_way;
+  input logic [DEM_BUCKET_BITS-1:0] cmd_head_bucket;
+  input logic [DEM_SLOT_BITS-1:0] cmd_head_slot;
+  input logic cmd_head_stash;
+  input logic [DEM_STASH_BITS-1:0] cmd_head_stash_index;
+  input logic [DEM_ACTION_BITS-1:0] cmd_head_action;
+  input logic [31:0] cmd_head_moves;
+
+  // Meeting cases, read by the testbench at the end of a test
+  int unsigned meet_doorbell_full_hits = 0;
+  int unsigned meet_w1c_error_hits = 0;
+  int unsigned meet_cpl_read_pop_hits = 0;
 
   logic aw_fire;
   logic w_fire;
@@ -127,6 +186,14 @@ module dem_cmd_sva (
   logic [CPLQ_LEVEL_BITS+1:0] claimed;
   logic wr_learn;
   logic rd_learn;
+  logic [DEM_AXI_ADDR_BITS-1:0] wr_offset;
+  logic [DEM_AXI_ADDR_BITS-1:0] rd_offset;
+  logic doorbell_full;
+  logic error_write;
+  logic error_new;
+  logic rd_head;
+  logic [DEM_AXI_DATA_BITS-1:0] head_word;
+  logic [ACTION_SPAN-1:0] head_action_span;
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire = s_axil_wvalid && s_axil_wready;
@@ -138,6 +205,53 @@ module dem_cmd_sva (
 
   assign claimed = (CPLQ_LEVEL_BITS + 2)'(cmd_cplq_level) + (CPLQ_LEVEL_BITS + 2)'(cmd_wait_op) +
       (CPLQ_LEVEL_BITS + 2)'(cmd_rehash_open) + (CPLQ_LEVEL_BITS + 2)'(cmd_rehash_walk);
+
+  // Meeting requests
+  assign wr_offset = {cmd_wr_word, 2'b00};
+  assign rd_offset = {cmd_rd_word, 2'b00};
+  assign doorbell_full = cmd_wr_en && wr_offset == OFS_DOORBELL && cmd_cmdq_full && cmd_cmdq_pop;
+  assign error_write = cmd_wr_en && wr_offset == OFS_IRQ_STATUS && cmd_wr_strb[0] &&
+      cmd_wr_data[IRQ_ERROR_BIT];
+  assign error_new = cmd_cplq_push &&
+      (cmd_cplq_push_status == DEM_ST_BADCMD || cmd_cplq_push_status == DEM_ST_BADARG);
+
+  // Head register words in the layout of the register map
+  always_comb begin
+    rd_head = cmd_rd_en && (rd_offset == OFS_CPL_INFO || rd_offset == OFS_CPL_SEQ ||
+        rd_offset == OFS_CPL_LOC || rd_offset == OFS_CPL_MOVES);
+    for (int word = 0; word < DEM_ACTION_WORDS; word++) begin
+      if (cmd_rd_en && rd_offset == OFS_CPL_ACTION + DEM_AXI_ADDR_BITS'(4 * word)) begin
+        rd_head = 1'b1;
+      end
+    end
+    head_action_span = '0;
+    head_action_span[DEM_ACTION_BITS-1:0] = cmd_head_action;
+    head_word = '0;
+    case (rd_offset)
+      OFS_CPL_INFO: begin
+        head_word[15:0] = 16'(cmd_head_tag);
+        head_word[19:16] = 4'(cmd_head_opcode);
+        head_word[27:24] = 4'(cmd_head_status);
+        head_word[31] = !cmd_cplq_empty;
+      end
+      OFS_CPL_SEQ:   head_word[15:0] = 16'(cmd_head_seq);
+      OFS_CPL_LOC: begin
+        head_word[11:0] = 12'(cmd_head_bucket);
+        head_word[18:16] = 3'(cmd_head_way);
+        head_word[21:20] = 2'(cmd_head_slot);
+        head_word[28:24] = 5'(cmd_head_stash_index);
+        head_word[31] = cmd_head_stash;
+      end
+      OFS_CPL_MOVES: head_word = cmd_head_moves;
+      default: begin
+        for (int word = 0; word < DEM_ACTION_WORDS; word++) begin
+          if (rd_offset == OFS_CPL_ACTION + DEM_AXI_ADDR_BITS'(4 * word)) begin
+            head_word = head_action_span[word*DEM_AXI_DATA_BITS+:DEM_AXI_DATA_BITS];
+          end
+        end
+      end
+    endcase
+  end
 
   // Transfers accepted and not yet answered
   always_ff @(posedge clk or negedge rst_n) begin
@@ -322,6 +436,38 @@ module dem_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_rd_en && rd_learn && DEM_LEARN == 0 |=> s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
 
+  // Meeting: a doorbell in the cycle a command leaves a full queue is refused,
+  // answered with SLVERR, counted and flagged as an error
+  c_meet_doorbell_full :
+  cover property (@(posedge clk) disable iff (!rst_n) doorbell_full) meet_doorbell_full_hits++;
+
+  a_meet_doorbell_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    doorbell_full |-> !cmd_doorbell ##1 s_axil_bvalid && s_axil_bresp == RESP_SLVERR &&
+      cmd_cnt_refused == $past(
+      cmd_cnt_refused
+  ) + 32'd1 && cmd_irq_error && cmd_cmdq_level == CMDQ_LEVEL_BITS'(DEM_CMDQ_DEPTH - 1));
+
+  // Meeting: a write of 1 to the error bit in the cycle a new error sets it
+  c_meet_w1c_error :
+  cover property (@(posedge clk) disable iff (!rst_n) error_write && error_new)
+    meet_w1c_error_hits++;
+
+  a_meet_w1c_error :
+  assert property (@(posedge clk) disable iff (!rst_n) error_write && error_new |=> cmd_irq_error);
+
+  // Meeting: a head register read in the cycle of a completion pop returns
+  // the old head
+  c_meet_cpl_read_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_head && cmd_cpl_pop)
+    meet_cpl_read_pop_hits++;
+
+  a_meet_cpl_read_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_head && cmd_cpl_pop |=> s_axil_rdata == $past(
+      head_word
+  ) && s_axil_rresp == RESP_OKAY);
+
   c_learn_read :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_rd_en && rd_learn);
 
@@ -386,5 +532,26 @@ bind dem_cmd dem_cmd_sva u_cmd_sva (
     .cmd_rehash_open(cmd_rehash_open),
     .cmd_rehash_walk(cmd_rehash_walk),
     .cmd_open_started(cmd_open_started),
-    .cmd_cpl_for_walk(cmd_cpl_for_walk)
+    .cmd_cpl_for_walk(cmd_cpl_for_walk),
+    .cmd_wr_data(cmd_wr_data),
+    .cmd_wr_strb(cmd_wr_strb),
+    .cmd_doorbell(cmd_doorbell),
+    .cmd_cmdq_pop(cmd_cmdq_pop),
+    .cmd_cmdq_full(cmd_cmdq_full),
+    .cmd_cmdq_level(cmd_cmdq_level),
+    .cmd_cnt_refused(u_regs.cmd_cnt_refused),
+    .cmd_irq_error(u_regs.cmd_irq_error),
+    .cmd_cplq_push_status(cmd_cplq_push_data[CP_STATUS_LSB+:DEM_STATUS_BITS]),
+    .cmd_cplq_empty(cmd_cplq_empty),
+    .cmd_head_tag(u_regs.cmd_head_tag),
+    .cmd_head_opcode(u_regs.cmd_head_opcode),
+    .cmd_head_status(u_regs.cmd_head_status),
+    .cmd_head_seq(u_regs.cmd_head_seq),
+    .cmd_head_way(u_regs.cmd_head_way),
+    .cmd_head_bucket(u_regs.cmd_head_bucket),
+    .cmd_head_slot(u_regs.cmd_head_slot),
+    .cmd_head_stash(u_regs.cmd_head_stash),
+    .cmd_head_stash_index(u_regs.cmd_head_stash_index),
+    .cmd_head_action(u_regs.cmd_head_action),
+    .cmd_head_moves(u_regs.cmd_head_moves)
 );

@@ -30,7 +30,20 @@ module dem_lrn_sva (
     lrn_evt_level,
     lrn_evt_full,
     lrn_cnt_cam_drop,
-    lrn_cnt_evt_drop
+    lrn_cnt_evt_drop,
+    lrn_alloc_profile,
+    lrn_order_profile,
+    lrn_ins_profile,
+    lrn_profile_action,
+    cmd_lrn_wr_en,
+    cmd_lrn_wr_word,
+    cmd_lrn_wr_data,
+    cmd_lrn_wr_strb,
+    lrn_evtq_push,
+    lrn_evtq_push_data,
+    lrn_evtq_pop,
+    lrn_evtq_head,
+    lrn_evtq_empty
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -40,6 +53,16 @@ module dem_lrn_sva (
   localparam integer ORDER_LEVEL_BITS = $clog2(DEM_LEARN_CAM_ENTRIES + 1);
   localparam integer EVT_LEVEL_BITS = $clog2(DEM_EVTQ_DEPTH + 1);
   localparam logic [EVT_LEVEL_BITS:0] EVT_LIMIT = (EVT_LEVEL_BITS + 1)'(DEM_EVTQ_DEPTH);
+  localparam integer PROFILE_BITS = $clog2(DEM_PROFILES);
+  localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
+  localparam integer DATA_BITS = DEM_AXI_DATA_BITS;
+  localparam integer STRB_BITS = DATA_BITS / 8;
+  localparam integer ACTION_SPAN = DEM_ACTION_WORDS * DATA_BITS;
+  localparam integer EV_BITS = DEM_STATUS_BITS + PROFILE_BITS + DEM_SEQ_BITS + DEM_WAY_BITS +
+      DEM_BUCKET_BITS + DEM_SLOT_BITS + 1 + DEM_STASH_BITS + DEM_KEY_BITS;
+  // LRN_ACTIONp_n sits at 0x304 + 16p + 4n
+  localparam logic [3:0] PAGE_PROFILES = 4'h3;
+  localparam integer FIELD_ACTION = 1;
 
   input logic clk;
   input logic rst_n;
@@ -72,12 +95,41 @@ module dem_lrn_sva (
   input logic lrn_evt_full;
   input logic [31:0] lrn_cnt_cam_drop;
   input logic [31:0] lrn_cnt_evt_drop;
+  input logic [PROFILE_BITS-1:0] lrn_alloc_profile;
+  input logic [PROFILE_BITS-1:0] lrn_order_profile;
+  input logic [PROFILE_BITS-1:0] lrn_ins_profile;
+  input logic [DEM_PROFILES*DEM_ACTION_BITS-1:0] lrn_profile_action;
+  input logic cmd_lrn_wr_en;
+  input logic [WORD_BITS-1:0] cmd_lrn_wr_word;
+  input logic [DATA_BITS-1:0] cmd_lrn_wr_data;
+  input logic [STRB_BITS-1:0] cmd_lrn_wr_strb;
+  input logic lrn_evtq_push;
+  input logic [EV_BITS-1:0] lrn_evtq_push_data;
+  input logic lrn_evtq_pop;
+  input logic [EV_BITS-1:0] lrn_evtq_head;
+  input logic lrn_evtq_empty;
+
+  // Meeting cases, read by the testbench at the end of a test
+  int unsigned meet_evt_push_pop_hits = 0;
+  int unsigned meet_profile_rewrite_pending_hits = 0;
+  int unsigned meet_profile_rewrite_queued_hits = 0;
+  int unsigned meet_profile_rewrite_inflight_hits = 0;
+  int unsigned meet_reset_learning_hits = 0;
 
   logic cam_twice;
   logic key_o_pending;
   logic [DEM_KEY_BITS-1:0] entry_key;
   logic [EVT_LEVEL_BITS:0] claimed;
   logic [ORDER_LEVEL_BITS:0] held;
+  logic [ORDER_LEVEL_BITS-1:0] queued[DEM_PROFILES];
+  logic [DEM_PROFILES*ACTION_SPAN-1:0] shadow_action;
+  logic [DEM_ACTION_BITS-1:0] issue_action;
+  logic [DEM_AXI_ADDR_BITS-1:0] wr_offset;
+  logic [PROFILE_BITS-1:0] wr_profile;
+  logic wr_action;
+  logic rewrite_queued;
+  logic rewrite_inflight;
+  logic learning_busy;
 
   // CAM contents
   always_comb begin
@@ -101,6 +153,46 @@ module dem_lrn_sva (
   assign claimed = (EVT_LEVEL_BITS + 1)'(lrn_evt_level) + (EVT_LEVEL_BITS + 1)'(lrn_wait_done);
   assign held = (ORDER_LEVEL_BITS + 1)'(lrn_order_level) +
       (ORDER_LEVEL_BITS + 1)'(lrn_wait_release);
+
+  // Default actions as software wrote them, and the keys of each profile
+  // that are pending but not yet taken for an insert
+  assign wr_offset = {cmd_lrn_wr_word, 2'b00};
+  assign wr_profile = wr_offset[4+:PROFILE_BITS];
+  assign wr_action = cmd_lrn_wr_en && wr_offset[11:8] == PAGE_PROFILES &&
+      int'(wr_offset[3:2]) >= FIELD_ACTION &&
+      int'(wr_offset[3:2]) < FIELD_ACTION + DEM_ACTION_WORDS && cmd_lrn_wr_strb != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_action <= '0;
+      for (int profile = 0; profile < DEM_PROFILES; profile++) begin
+        queued[profile] <= '0;
+      end
+    end else begin
+      if (wr_action) begin
+        for (int lane = 0; lane < STRB_BITS; lane++) begin
+          if (cmd_lrn_wr_strb[lane]) begin
+            shadow_action[int'(wr_profile)*ACTION_SPAN+(int'(wr_offset[3:2])-FIELD_ACTION)*DATA_BITS+lane*8+:8] <=
+                cmd_lrn_wr_data[lane*8+:8];
+          end
+        end
+      end
+      for (int profile = 0; profile < DEM_PROFILES; profile++) begin
+        queued[profile] <= queued[profile] +
+            ORDER_LEVEL_BITS'(lrn_alloc_o && int'(lrn_alloc_profile) == profile) -
+            ORDER_LEVEL_BITS'(lrn_load && int'(lrn_order_profile) == profile);
+      end
+    end
+  end
+
+  assign issue_action = shadow_action[int'(lrn_ins_profile)*ACTION_SPAN+:DEM_ACTION_BITS];
+
+  // A key is queued until the cycle it is taken, and an insert is in flight
+  // from the cycle its action is read until its event is posted
+  assign rewrite_queued = wr_action && queued[wr_profile] != '0;
+  assign rewrite_inflight = wr_action && lrn_wait_done && lrn_ins_profile == wr_profile;
+
+  assign learning_busy = lrn_cam_valid != '0 && !lrn_evtq_empty && (lrn_ins_valid || lrn_wait_done);
 
   // Reset
   a_reset_quiet :
@@ -211,6 +303,72 @@ module dem_lrn_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_lrn_done |-> (EVT_LEVEL_BITS + 1)'(lrn_evt_level) < EVT_LIMIT);
 
+  // Profile registers as written
+  a_profile_action_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lrn_fetch |-> lrn_profile_action[int'(lrn_ins_profile)*DEM_ACTION_BITS+:DEM_ACTION_BITS] ==
+      issue_action);
+
+  // Meeting: an event push and an EVT_POP in one cycle both take effect
+  c_meet_evt_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) lrn_evtq_push && lrn_evtq_pop)
+    meet_evt_push_pop_hits++;
+
+  a_meet_evt_push_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lrn_evtq_push && lrn_evtq_pop |=> lrn_evt_level == $past(
+      lrn_evt_level
+  ) && ($past(
+      lrn_evt_level
+  ) != EVT_LEVEL_BITS'(1) || lrn_evtq_head == $past(
+      lrn_evtq_push_data
+  )));
+
+  // Meeting: a default action rewritten while a key of that profile is
+  // pending. The insert takes the action that the profile holds in the cycle
+  // after its key is taken, so a key still queued is learned with the new
+  // action and an insert in flight keeps the old one.
+  c_meet_profile_rewrite_queued :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite_queued) begin
+    meet_profile_rewrite_pending_hits++;
+    meet_profile_rewrite_queued_hits++;
+  end
+
+  c_meet_profile_rewrite_inflight :
+  cover property (@(posedge clk) disable iff (!rst_n) rewrite_inflight) begin
+    meet_profile_rewrite_pending_hits++;
+    meet_profile_rewrite_inflight_hits++;
+  end
+
+  a_meet_profile_issue_action :
+  assert property (@(posedge clk) disable iff (!rst_n) lrn_fetch |=> lrn_ins_action == $past(
+      issue_action
+  ));
+
+  a_meet_profile_inflight_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) lrn_wait_done && !lrn_fetch |=> $stable(
+      lrn_ins_action
+  ));
+
+  // Meeting: reset while keys are pending, events wait and an insert is in
+  // flight. Sampled at the first edge of the reset, whose values are the
+  // ones before it, so it runs without the disable.
+  c_meet_reset_learning :
+  cover property (@(posedge clk) !rst_n && $past(
+      rst_n
+  ) && $past(
+      learning_busy
+  ))
+    meet_reset_learning_hits++;
+
+  a_meet_reset_learning :
+  assert property (@(posedge clk) !rst_n && $past(
+      rst_n
+  ) && $past(
+      learning_busy
+  ) |-> lrn_cam_valid == '0 && lrn_evtq_empty && lrn_evt_level == '0 && lrn_order_empty &&
+      !lrn_ins_valid && !lrn_wait_done && !lrn_wait_release && !lrn_fetch);
+
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) lrn_tap_o && lrn_bypass_o);
 
@@ -266,5 +424,18 @@ bind dem_lrn dem_lrn_sva u_lrn_sva (
     .lrn_evt_level(lrn_evt_level),
     .lrn_evt_full(lrn_evt_full),
     .lrn_cnt_cam_drop(lrn_cnt_cam_drop),
-    .lrn_cnt_evt_drop(lrn_cnt_evt_drop)
+    .lrn_cnt_evt_drop(lrn_cnt_evt_drop),
+    .lrn_alloc_profile(lrn_profile_o),
+    .lrn_order_profile(lrn_order_head[ORDER_PROFILE_LSB+:PROFILE_BITS]),
+    .lrn_ins_profile(lrn_ins_profile),
+    .lrn_profile_action(lrn_profile_action),
+    .cmd_lrn_wr_en(cmd_lrn_wr_en),
+    .cmd_lrn_wr_word(cmd_lrn_wr_word),
+    .cmd_lrn_wr_data(cmd_lrn_wr_data),
+    .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
+    .lrn_evtq_push(upd_lrn_done),
+    .lrn_evtq_push_data(lrn_evtq_push_data),
+    .lrn_evtq_pop(lrn_evt_pop),
+    .lrn_evtq_head(lrn_evtq_head),
+    .lrn_evtq_empty(lrn_evtq_empty)
 );
