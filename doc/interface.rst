@@ -732,6 +732,13 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - RO
      - 0
      - Action bits [32n+31:32n], n below A/32
+   * - 0x218
+     - CPL_WALK_SEQ
+     - RO
+     - 0
+     - [15:0] for a REHASH that ends or pauses a walk, the sequence number
+       taken when that part of the walk started or resumed; 0 for every
+       other completion
    * - 0x21C
      - CPL_POP
      - WO

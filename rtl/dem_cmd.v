@@ -49,6 +49,7 @@ module dem_cmd (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     bkt_init_done,
     hash_ready,
     upd_spare,
@@ -128,6 +129,7 @@ module dem_cmd (
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   input wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   input wire [31:0] upd_cpl_moves;
+  input wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   // status
   input wire bkt_init_done;
   input wire hash_ready;
@@ -185,7 +187,8 @@ module dem_cmd (
   localparam integer CP_STASH_INDEX_LSB = CP_STASH_BIT + 1;
   localparam integer CP_ACTION_LSB = CP_STASH_INDEX_LSB + DEM_STASH_BITS;
   localparam integer CP_MOVES_LSB = CP_ACTION_LSB + DEM_ACTION_BITS;
-  localparam integer CP_BITS = CP_MOVES_LSB + MOVES_BITS;
+  localparam integer CP_WALK_SEQ_LSB = CP_MOVES_LSB + MOVES_BITS;
+  localparam integer CP_BITS = CP_WALK_SEQ_LSB + DEM_SEQ_BITS;
 
   localparam [DEM_WAY_BITS-1:0] WAY_LIMIT = DEM_WAYS[DEM_WAY_BITS-1:0];
   localparam [DEM_DEGREE_BITS-1:0] DEGREE_MIN = DEM_MIN_DEGREE[DEM_DEGREE_BITS-1:0];
@@ -373,6 +376,7 @@ module dem_cmd (
       .cmd_head_stash_index(cmd_cplq_shown[CP_STASH_INDEX_LSB+:DEM_STASH_BITS]),
       .cmd_head_action(cmd_cplq_shown[CP_ACTION_LSB+:DEM_ACTION_BITS]),
       .cmd_head_moves(cmd_cplq_shown[CP_MOVES_LSB+:MOVES_BITS]),
+      .cmd_head_walk_seq(cmd_cplq_shown[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS]),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),
       .upd_spare(upd_spare),
@@ -617,6 +621,9 @@ module dem_cmd (
       cmd_cplq_push_data[CP_STASH_INDEX_LSB+:DEM_STASH_BITS] = upd_cpl_stash_index;
       cmd_cplq_push_data[CP_ACTION_LSB+:DEM_ACTION_BITS] = upd_cpl_action;
       cmd_cplq_push_data[CP_MOVES_LSB+:MOVES_BITS] = upd_cpl_moves;
+      if (!cmd_cpl_for_wait) begin
+        cmd_cplq_push_data[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS] = upd_cpl_walk_seq;
+      end
     end
   end
 

@@ -48,6 +48,7 @@ module dem_cmd_regs (
     cmd_head_stash_index,
     cmd_head_action,
     cmd_head_moves,
+    cmd_head_walk_seq,
     bkt_init_done,
     hash_ready,
     upd_spare,
@@ -108,6 +109,7 @@ module dem_cmd_regs (
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_LOC = 12'h208;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_MOVES = 12'h20C;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_ACTION = 12'h210;
+  localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_WALK_SEQ = 12'h218;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_POP = 12'h21C;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_LEARN_FIRST = 12'h300;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_LEARN_LAST = 12'h4FF;
@@ -178,7 +180,8 @@ module dem_cmd_regs (
   localparam integer RD_CPL_SEQ = 18;
   localparam integer RD_CPL_LOC = 19;
   localparam integer RD_CPL_MOVES = 20;
-  localparam integer RD_DESC_KEY = 21;
+  localparam integer RD_CPL_WALK_SEQ = 21;
+  localparam integer RD_DESC_KEY = 22;
   localparam integer RD_DESC_ACTION = RD_DESC_KEY + DEM_KEY_WORDS;
   localparam integer RD_CPL_ACTION = RD_DESC_ACTION + DEM_ACTION_WORDS;
   localparam integer RD_SELECTS = RD_CPL_ACTION + DEM_ACTION_WORDS;
@@ -246,6 +249,7 @@ module dem_cmd_regs (
   input wire [DEM_STASH_BITS-1:0] cmd_head_stash_index;
   input wire [DEM_ACTION_BITS-1:0] cmd_head_action;
   input wire [31:0] cmd_head_moves;
+  input wire [DEM_SEQ_BITS-1:0] cmd_head_walk_seq;
   // status
   input wire bkt_init_done;
   input wire hash_ready;
@@ -289,6 +293,7 @@ module dem_cmd_regs (
   reg [DATA_BITS-1:0] cmd_loc_word;
   reg [DATA_BITS-1:0] cmd_seq_word;
   reg [DATA_BITS-1:0] cmd_cpl_seq_word;
+  reg [DATA_BITS-1:0] cmd_walk_seq_word;
   reg [KEY_SPAN-1:0] cmd_key_span;
   reg [ACTION_SPAN-1:0] cmd_action_span;
   reg [ACTION_SPAN-1:0] cmd_cpl_action_span;
@@ -335,7 +340,7 @@ module dem_cmd_regs (
         OFS_ID, OFS_BUILD, OFS_GEOMETRY, OFS_STATUS, OFS_LEVELS, OFS_IRQ_STATUS, OFS_IRQ_ENABLE,
         OFS_CNT_LOOKUP, OFS_CNT_HIT, OFS_CNT_MISS, OFS_CNT_REFUSED, OFS_SEQ, OFS_DESC_OP,
         OFS_DESC_ARG, OFS_DESC_POLY, OFS_DESC_INIT, OFS_DESC_XOROUT, OFS_DOORBELL, OFS_CPL_INFO,
-        OFS_CPL_SEQ, OFS_CPL_LOC, OFS_CPL_MOVES, OFS_CPL_POP:
+        OFS_CPL_SEQ, OFS_CPL_LOC, OFS_CPL_MOVES, OFS_CPL_WALK_SEQ, OFS_CPL_POP:
         reg_mapped = 1'b1;
         default: reg_mapped = 1'b0;
       endcase
@@ -382,6 +387,7 @@ module dem_cmd_regs (
       read_select[RD_CPL_SEQ] = (offset == OFS_CPL_SEQ);
       read_select[RD_CPL_LOC] = (offset == OFS_CPL_LOC);
       read_select[RD_CPL_MOVES] = (offset == OFS_CPL_MOVES);
+      read_select[RD_CPL_WALK_SEQ] = (offset == OFS_CPL_WALK_SEQ);
       for (index = 0; index < DEM_KEY_WORDS; index = index + 1) begin
         read_select[RD_DESC_KEY+index] = (word_index == WORD_DESC_KEY + index[WORD_BITS-1:0]);
       end
@@ -475,6 +481,9 @@ module dem_cmd_regs (
     cmd_cpl_seq_word = {DATA_BITS{1'b0}};
     cmd_cpl_seq_word[DEM_SEQ_BITS-1:0] = cmd_head_seq;
 
+    cmd_walk_seq_word = {DATA_BITS{1'b0}};
+    cmd_walk_seq_word[DEM_SEQ_BITS-1:0] = cmd_head_walk_seq;
+
     cmd_loc_word = {DATA_BITS{1'b0}};
     cmd_loc_word[LOC_BUCKET_LSB+:DEM_BUCKET_BITS] = cmd_head_bucket;
     cmd_loc_word[LOC_WAY_LSB+:DEM_WAY_BITS] = cmd_head_way;
@@ -521,6 +530,7 @@ module dem_cmd_regs (
     cmd_rd_data = cmd_rd_data | (cmd_cpl_seq_word & {DATA_BITS{cmd_rd_select[RD_CPL_SEQ]}});
     cmd_rd_data = cmd_rd_data | (cmd_loc_word & {DATA_BITS{cmd_rd_select[RD_CPL_LOC]}});
     cmd_rd_data = cmd_rd_data | (cmd_head_moves & {DATA_BITS{cmd_rd_select[RD_CPL_MOVES]}});
+    cmd_rd_data = cmd_rd_data | (cmd_walk_seq_word & {DATA_BITS{cmd_rd_select[RD_CPL_WALK_SEQ]}});
     for (read_word = 0; read_word < DEM_KEY_WORDS; read_word = read_word + 1) begin
       cmd_rd_data = cmd_rd_data | (cmd_key_span[read_word*DATA_BITS+:DATA_BITS] &
           {DATA_BITS{cmd_rd_select[RD_DESC_KEY+read_word]}});

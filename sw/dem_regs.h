@@ -60,6 +60,7 @@
 #define DEM_REG_CPL_LOC 0x208u
 #define DEM_REG_CPL_MOVES 0x20Cu
 #define DEM_REG_CPL_ACTION(n) (0x210u + 4u * (n))
+#define DEM_REG_CPL_WALK_SEQ 0x218u
 #define DEM_REG_CPL_POP 0x21Cu
 
 /* Learn unit (flow build); the host build answers 0x300 to 0x4FF with SLVERR */
@@ -158,7 +159,7 @@
 #define DEM_CPL_INFO_VALID_SHIFT 31u
 #define DEM_CPL_INFO_VALID_MASK 0x80000000u
 
-/* CPL_SEQ and SEQ */
+/* CPL_SEQ, CPL_WALK_SEQ and SEQ */
 #define DEM_SEQ_SHIFT 0u
 #define DEM_SEQ_MASK 0x0000FFFFu
 

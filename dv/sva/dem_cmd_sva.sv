@@ -70,7 +70,8 @@ module dem_cmd_sva (
     cmd_head_stash,
     cmd_head_stash_index,
     cmd_head_action,
-    cmd_head_moves
+    cmd_head_moves,
+    cmd_head_walk_seq
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -95,6 +96,7 @@ module dem_cmd_sva (
   localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_LOC = 12'h208;
   localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_MOVES = 12'h20C;
   localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_ACTION = 12'h210;
+  localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_WALK_SEQ = 12'h218;
   localparam logic [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_POP = 12'h21C;
   localparam integer IRQ_ERROR_BIT = 2;
 
@@ -169,6 +171,7 @@ module dem_cmd_sva (
   input logic [DEM_STASH_BITS-1:0] cmd_head_stash_index;
   input logic [DEM_ACTION_BITS-1:0] cmd_head_action;
   input logic [31:0] cmd_head_moves;
+  input logic [DEM_SEQ_BITS-1:0] cmd_head_walk_seq;
 
   // Meeting cases, read by the testbench at the end of a test
   int unsigned meet_doorbell_full_hits = 0;
@@ -218,7 +221,7 @@ module dem_cmd_sva (
   // Head register words in the layout of the register map
   always_comb begin
     rd_head = cmd_rd_en && (rd_offset == OFS_CPL_INFO || rd_offset == OFS_CPL_SEQ ||
-        rd_offset == OFS_CPL_LOC || rd_offset == OFS_CPL_MOVES);
+        rd_offset == OFS_CPL_LOC || rd_offset == OFS_CPL_MOVES || rd_offset == OFS_CPL_WALK_SEQ);
     for (int word = 0; word < DEM_ACTION_WORDS; word++) begin
       if (cmd_rd_en && rd_offset == OFS_CPL_ACTION + DEM_AXI_ADDR_BITS'(4 * word)) begin
         rd_head = 1'b1;
@@ -234,7 +237,7 @@ module dem_cmd_sva (
         head_word[27:24] = 4'(cmd_head_status);
         head_word[31] = !cmd_cplq_empty;
       end
-      OFS_CPL_SEQ:   head_word[15:0] = 16'(cmd_head_seq);
+      OFS_CPL_SEQ: head_word[15:0] = 16'(cmd_head_seq);
       OFS_CPL_LOC: begin
         head_word[11:0] = 12'(cmd_head_bucket);
         head_word[18:16] = 3'(cmd_head_way);
@@ -243,6 +246,7 @@ module dem_cmd_sva (
         head_word[31] = cmd_head_stash;
       end
       OFS_CPL_MOVES: head_word = cmd_head_moves;
+      OFS_CPL_WALK_SEQ: head_word[15:0] = 16'(cmd_head_walk_seq);
       default: begin
         for (int word = 0; word < DEM_ACTION_WORDS; word++) begin
           if (rd_offset == OFS_CPL_ACTION + DEM_AXI_ADDR_BITS'(4 * word)) begin
@@ -468,6 +472,11 @@ module dem_cmd_sva (
       head_word
   ) && s_axil_rresp == RESP_OKAY);
 
+  // CPL_WALK_SEQ is 0 for every completion but REHASH
+  a_walk_seq_rehash_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_head_opcode != DEM_OP_REHASH |-> cmd_head_walk_seq == '0);
+
   c_learn_read :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_rd_en && rd_learn);
 
@@ -553,5 +562,6 @@ bind dem_cmd dem_cmd_sva u_cmd_sva (
     .cmd_head_stash(u_regs.cmd_head_stash),
     .cmd_head_stash_index(u_regs.cmd_head_stash_index),
     .cmd_head_action(u_regs.cmd_head_action),
-    .cmd_head_moves(u_regs.cmd_head_moves)
+    .cmd_head_moves(u_regs.cmd_head_moves),
+    .cmd_head_walk_seq(u_regs.cmd_head_walk_seq)
 );
