@@ -27,6 +27,21 @@
       env.sw.read_ok(addr, value);
     endtask
 
+    // Waits until a LEVELS field reads level
+    task automatic level_wait(int unsigned lsb, int unsigned width, int unsigned level);
+      bit [31:0] value;
+      int unsigned waited;
+      waited = 0;
+      do begin
+        read_reg(REG_LEVELS, value);
+        if (((value >> lsb) & ((32'd1 << width) - 1)) == level) return;
+        env.wait_cycles(8);
+        waited += 8;
+      end while (waited < 20_000);
+      dem_log::error($sformatf("%s: LEVELS reads %h, waiting for %0d at bit %0d", name, value,
+          level, lsb));
+    endtask
+
     task automatic drop_counts(output int unsigned cam, output int unsigned evt);
       bit [31:0] value;
       read_reg(REG_CNT_LRN_CAM_DROP, value);
@@ -718,7 +733,7 @@
 
   // Every register: reset value, access type, strobes, unmapped offsets, the
   // interrupt and the same-cycle cases of the AXI slave
-  class dem_test_regs extends dem_test;
+  class dem_test_regs extends dem_learn_test;
     bit [11:0] mapped[$];
     int unsigned unmapped_count;
     int unsigned learn_window_count;
@@ -739,29 +754,11 @@
       endcase
     endfunction
 
-    task automatic read_reg(input bit [11:0] addr, output bit [31:0] value);
-      env.sw.read_ok(addr, value);
-    endtask
-
     task automatic expect_reg(bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
       bit [31:0] value;
       read_reg(addr, value);
       dem_log::check((value & mask) == expected, $sformatf("regs: %s: %h reads %h, expected %h",
           what, addr, value & mask, expected));
-    endtask
-
-    task automatic level_wait(int unsigned lsb, int unsigned width, int unsigned level);
-      bit [31:0] value;
-      int unsigned waited;
-      waited = 0;
-      do begin
-        read_reg(REG_LEVELS, value);
-        if (((value >> lsb) & ((32'd1 << width) - 1)) == level) return;
-        env.wait_cycles(16);
-        waited += 16;
-      end while (waited < 20_000);
-      dem_log::error($sformatf("regs: LEVELS reads %h, waiting for %0d at bit %0d", value, level,
-          lsb));
     endtask
 
     // irq is sampled at each edge; the cycle of the first edge at which it reads

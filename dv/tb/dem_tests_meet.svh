@@ -101,21 +101,6 @@
       read_reg(REG_LEVELS, value);
     endtask
 
-    // Waits until a LEVELS field reads level
-    task automatic level_wait(int unsigned lsb, int unsigned width, int unsigned level);
-      bit [31:0] value;
-      int unsigned waited;
-      waited = 0;
-      do begin
-        read_reg(REG_LEVELS, value);
-        if (((value >> lsb) & ((32'd1 << width) - 1)) == level) return;
-        env.wait_cycles(8);
-        waited += 8;
-      end while (waited < 20_000);
-      dem_log::error($sformatf("%s: LEVELS reads %h, waiting for %0d at bit %0d", name, value,
-          level, lsb));
-    endtask
-
     // Reset with rst_n released between edges. The edge returned is the first
     // one that samples rst_n high, edge 1 of the interface specification.
     task automatic reset_to_edge_one(input int unsigned cycles, output longint unsigned edge_one);
