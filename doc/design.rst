@@ -242,6 +242,15 @@ at ``_s``. The placement choice is registered before the WRITE slot is
 requested, and the WRITE usually takes the next allowed slot, 16 cycles
 after its PROBE.
 
+The decision that follows a PROBE is the deepest logic in the engine, so
+no wide register waits for it. In the decide cycle the write plan, the
+result fields and the next victim's key are registered whatever the
+outcome. Only when a WRITE was decided does the write block spread the plan
+over the five ways, one cycle later, which is still before the WRITE slot
+can be granted. The source's key and action are taken in every idle cycle
+for the same reason, and a slot's key is then the operation's key, or the
+victim's key during a victim PROBE.
+
 Every operation the engine commits takes the next sequence number. The
 numbers let the testbench's reference model replay the exact order of
 commands and migration moves, which decides where keys land.
@@ -257,6 +266,12 @@ is left it probes the entry's key and places it by the insert rule over the
 three other active ways and the spare. The same WRITE clears the entry in
 f. When a bucket is empty the walk goes on to the next one, and when f is
 empty the roles swap.
+
+The SCAN result is taken in two steps. The bucket word is selected at
+``_d`` and the key and action at ``_r``, each by a one-hot copy of the from
+way, and both are registered before they are used. The empty check and the
+PROBE request therefore come one cycle later than the stages would allow,
+which still leaves the PROBE well inside the 16-cycle gap after the SCAN.
 
 While the walk runs, lookups probe f and s both, and every entry is in
 exactly one of them. Most entries go to the spare because it starts empty,

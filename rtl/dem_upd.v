@@ -247,12 +247,6 @@ module dem_upd (
   localparam integer SRC_LRN = 2;
   localparam integer SRC_BITS = 2;
 
-  localparam integer KEY_SRC_BITS = 2;
-  localparam [KEY_SRC_BITS-1:0] KEY_KEEP = 2'd0;
-  localparam [KEY_SRC_BITS-1:0] KEY_SOURCE = 2'd1;
-  localparam [KEY_SRC_BITS-1:0] KEY_SCAN = 2'd2;
-  localparam [KEY_SRC_BITS-1:0] KEY_VICTIM = 2'd3;
-
   localparam [DEM_WAY_BITS-1:0] WAY_COUNT = DEM_WAYS[DEM_WAY_BITS-1:0];
 
   // Bucket word with one slot emptied
@@ -314,6 +308,8 @@ module dem_upd (
   wire upd_table_ready;
   reg [SRC_BITS-1:0] upd_rr_last;
   reg [SOURCES-1:0] upd_pick;
+  wire upd_idle;
+  wire upd_decide;
   wire upd_can_accept;
   wire upd_accept;
   wire upd_cmd_table_op;
@@ -336,21 +332,21 @@ module dem_upd (
   reg [DEM_CRC_BITS-1:0] upd_op_init;
   reg [DEM_CRC_BITS-1:0] upd_op_xorout;
   reg upd_op_reflect;
-  wire upd_op_delete;
-  wire upd_op_modify;
+  reg upd_op_delete;
+  reg upd_op_modify;
 
   // Slot request
   reg upd_req_valid;
   reg upd_req_sent;
   reg [DEM_KIND_BITS-1:0] upd_req_kind;
-  reg [DEM_KEY_BITS-1:0] upd_req_key;
+  reg [DEM_KEY_BITS-1:0] upd_req_victim_key;
+  wire upd_req_victim;
   reg [DEM_WAYS-1:0] upd_req_mask;
   reg [DEM_WAYS-1:0] upd_req_cand;
   reg [DEM_WAY_BITS-1:0] upd_req_scan_way;
   reg [DEM_BUCKET_BITS-1:0] upd_req_scan_bucket;
   reg upd_req_new;
   reg [DEM_KIND_BITS-1:0] upd_req_next_kind;
-  reg [KEY_SRC_BITS-1:0] upd_req_next_key;
   reg [DEM_WAYS-1:0] upd_req_next_mask;
   reg [DEM_WAYS-1:0] upd_req_next_cand;
   wire upd_grant;
@@ -362,14 +358,18 @@ module dem_upd (
   wire upd_probe_at_r;
   wire upd_probe_at_s;
   wire upd_write_at_d;
-  reg [DEM_BW_BITS-1:0] upd_scan_word;
+  reg [DEM_WAYS-1:0] upd_scan_select;
+  reg [DEM_BW_BITS-1:0] upd_scan_word_d;
+  reg [DEM_KEY_BITS-1:0] upd_scan_key_r;
+  reg [DEM_ACTION_BITS-1:0] upd_scan_action_r;
+  reg upd_scan_ready;
+  wire upd_scan_empty_d;
+  reg upd_scan_empty;
   reg [DEM_KEY_BITS-1:0] upd_scan_key;
   reg [DEM_ACTION_BITS-1:0] upd_scan_action;
-  wire upd_scan_empty;
   reg [DEM_BW_BITS-1:0] upd_vacate_word;
 
   // First PROBE results at _s
-  reg [DEM_WAYS-1:0] upd_hit_onehot;
   reg [DEM_WAY_BITS-1:0] upd_hit_way;
   reg [DEM_BUCKET_BITS-1:0] upd_hit_bucket;
   reg [DEM_SLOT_BITS-1:0] upd_hit_slot;
@@ -377,7 +377,8 @@ module dem_upd (
   reg [DEM_STASH_BITS-1:0] upd_hit_stash_index;
   reg upd_stash_free;
   reg [DEM_STASH_BITS-1:0] upd_stash_free_index;
-  reg [DEM_BW_BITS-1:0] upd_hit_word;
+  reg [DEM_BW_BITS-1:0] upd_hit_word_s;
+  reg [DEM_BW_BITS-1:0] upd_hit_clear_word;
 
   // Placement and victims
   wire [DEM_WAYS*DEM_BW_BITS-1:0] upd_probe_word;
@@ -458,7 +459,9 @@ module dem_upd (
 
   // Source arbitration, round-robin from the last source served
   assign upd_table_ready = bkt_init_done && hash_ready;
-  assign upd_can_accept  = (upd_state == ST_IDLE) && upd_table_ready && !upd_end_pending;
+  assign upd_idle = (upd_state == ST_IDLE);
+  assign upd_decide = (upd_state == ST_DECIDE);
+  assign upd_can_accept = upd_idle && upd_table_ready && !upd_end_pending;
 
   always @(*) begin
     upd_pick = {SOURCES{1'b0}};
@@ -490,8 +493,6 @@ module dem_upd (
       (cmd_op_opcode == DEM_OP_DELETE) || (cmd_op_opcode == DEM_OP_MODIFY);
 
   assign upd_phase_first = (upd_phase == PH_FIRST);
-  assign upd_op_delete = (upd_op_code == DEM_OP_DELETE);
-  assign upd_op_modify = (upd_op_code == DEM_OP_MODIFY);
 
   // Slot results. A stage shows our slot only once its request has been
   // granted: the previous slot left _s before that, since slots are 16 cycles
@@ -509,21 +510,25 @@ module dem_upd (
   assign upd_write_at_d = upd_req_sent && (upd_req_kind == DEM_KIND_WRITE) &&
       (top_kind_d == DEM_KIND_WRITE);
 
-  // Scanned bucket of the from way
+  // Scanned bucket of the from way. The way is selected by a one-hot copy
+  // of the scan way, and the key and action are registered before they are
+  // used: the 5-to-1 select of a 320-bit key did not fit in one cycle in
+  // front of the request register.
   always @(*) begin
-    upd_scan_word = {DEM_BW_BITS{1'b0}};
-    upd_scan_key = {DEM_KEY_BITS{1'b0}};
-    upd_scan_action = {DEM_ACTION_BITS{1'b0}};
+    upd_scan_word_d = {DEM_BW_BITS{1'b0}};
+    upd_scan_key_r = {DEM_KEY_BITS{1'b0}};
+    upd_scan_action_r = {DEM_ACTION_BITS{1'b0}};
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
-      if (upd_req_scan_way == way[DEM_WAY_BITS-1:0]) begin
-        upd_scan_word = bkt_word_d[way*DEM_BW_BITS+:DEM_BW_BITS];
-        upd_scan_key = key_key_r[way*DEM_KEY_BITS+:DEM_KEY_BITS];
-        upd_scan_action = key_action_r[way*DEM_ACTION_BITS+:DEM_ACTION_BITS];
-      end
+      upd_scan_word_d = upd_scan_word_d |
+          ({DEM_BW_BITS{upd_scan_select[way]}} & bkt_word_d[way*DEM_BW_BITS+:DEM_BW_BITS]);
+      upd_scan_key_r = upd_scan_key_r |
+          ({DEM_KEY_BITS{upd_scan_select[way]}} & key_key_r[way*DEM_KEY_BITS+:DEM_KEY_BITS]);
+      upd_scan_action_r = upd_scan_action_r | ({DEM_ACTION_BITS{upd_scan_select[way]}} &
+          key_action_r[way*DEM_ACTION_BITS+:DEM_ACTION_BITS]);
     end
   end
 
-  assign upd_scan_empty   = ~|upd_scan_word[DEM_BW_VALID_LSB+:DEM_SLOTS];
+  assign upd_scan_empty_d = ~|upd_scan_word_d[DEM_BW_VALID_LSB+:DEM_SLOTS];
 
   // Victims and the hit way's bucket word
   assign upd_victims_open = upd_phase_first ? (upd_cand_mask & upd_first_read) : upd_victims_left;
@@ -536,7 +541,7 @@ module dem_upd (
     upd_evict_bucket = {DEM_BUCKET_BITS{1'b0}};
     upd_evict_slot = {DEM_SLOT_BITS{1'b0}};
     upd_evict_word = {DEM_BW_BITS{1'b0}};
-    upd_hit_word = {DEM_BW_BITS{1'b0}};
+    upd_hit_word_s = {DEM_BW_BITS{1'b0}};
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
       if (upd_victim_pick == way[DEM_WAY_BITS-1:0]) begin
         upd_victim_pick_key = upd_victim_keys[way*DEM_KEY_BITS+:DEM_KEY_BITS];
@@ -548,8 +553,8 @@ module dem_upd (
         upd_evict_slot = upd_first_slot[way*DEM_SLOT_BITS+:DEM_SLOT_BITS];
         upd_evict_word = upd_first_word[way*DEM_BW_BITS+:DEM_BW_BITS];
       end
-      upd_hit_word = upd_hit_word |
-          ({DEM_BW_BITS{upd_hit_onehot[way]}} & upd_probe_word[way*DEM_BW_BITS+:DEM_BW_BITS]);
+      upd_hit_word_s = upd_hit_word_s |
+          ({DEM_BW_BITS{key_way_hit_s[way]}} & upd_probe_word[way*DEM_BW_BITS+:DEM_BW_BITS]);
     end
   end
 
@@ -568,7 +573,6 @@ module dem_upd (
     upd_phase_next = upd_phase;
     upd_req_new = 1'b0;
     upd_req_next_kind = DEM_KIND_PROBE;
-    upd_req_next_key = KEY_KEEP;
     upd_req_next_mask = upd_cand_mask;
     upd_req_next_cand = upd_cand_mask;
     upd_victim_way_next = upd_victim_way;
@@ -626,7 +630,6 @@ module dem_upd (
             upd_state_next = ST_SLOT;
           end else if (upd_pick[SRC_LRN] || upd_cmd_table_op) begin
             upd_req_new = 1'b1;
-            upd_req_next_key = KEY_SOURCE;
             upd_req_next_mask = upd_lookup_mask;
             upd_phase_next = PH_FIRST;
             upd_state_next = ST_SLOT;
@@ -689,13 +692,12 @@ module dem_upd (
       // Slot results. Operations without a WRITE end at _s, so the next
       // operation's PROBE can still take the next slot.
       ST_SLOT: begin
-        if (upd_scan_at_d && upd_scan_empty) begin
+        if (upd_scan_empty) begin
           upd_fin = 1'b1;
           upd_fin_move_result = DEM_MOVE_EMPTY;
           upd_state_next = ST_IDLE;
-        end else if (upd_scan_at_r) begin
+        end else if (upd_scan_ready) begin
           upd_req_new = 1'b1;
-          upd_req_next_key = KEY_SCAN;
           upd_phase_next = PH_FIRST;
         end else if (upd_probe_at_s) begin
           upd_state_next = ST_DECIDE;
@@ -737,7 +739,7 @@ module dem_upd (
           upd_plan_target_way = upd_hit_way;
           upd_plan_target_bucket = upd_hit_bucket;
           upd_plan_target_slot = upd_hit_slot;
-          upd_plan_target_word = bucket_clear(upd_hit_word, upd_hit_slot);
+          upd_plan_target_word = upd_hit_clear_word;
           upd_plan_target_bkt = upd_op_delete;
           upd_plan_target_key = 1'b0;
           upd_plan_target_act = upd_op_modify;
@@ -761,7 +763,6 @@ module dem_upd (
           upd_res_next_slot = upd_evict_slot;
         end else if (upd_victims_open != {DEM_WAYS{1'b0}}) begin
           upd_req_next_kind = DEM_KIND_PROBE;
-          upd_req_next_key = KEY_VICTIM;
           upd_req_next_cand = upd_cand_mask & ~way_onehot(upd_victim_pick);
           upd_victim_way_next = upd_victim_pick;
           upd_victims_left_next = upd_victims_open & ~way_onehot(upd_victim_pick);
@@ -821,6 +822,8 @@ module dem_upd (
       upd_op_code <= {DEM_OPCODE_BITS{1'b0}};
       upd_op_way <= {DEM_WAY_BITS{1'b0}};
       upd_op_to <= {DEM_WAY_BITS{1'b0}};
+      upd_op_delete <= 1'b0;
+      upd_op_modify <= 1'b0;
       upd_req_valid <= 1'b0;
       upd_req_sent <= 1'b0;
       upd_req_kind <= DEM_KIND_NONE;
@@ -828,9 +831,11 @@ module dem_upd (
       upd_req_cand <= {DEM_WAYS{1'b0}};
       upd_req_scan_way <= {DEM_WAY_BITS{1'b0}};
       upd_req_scan_bucket <= {DEM_BUCKET_BITS{1'b0}};
+      upd_scan_select <= {DEM_WAYS{1'b0}};
+      upd_scan_ready <= 1'b0;
+      upd_scan_empty <= 1'b0;
       upd_victim_way <= {DEM_WAY_BITS{1'b0}};
       upd_victims_left <= {DEM_WAYS{1'b0}};
-      upd_hit_onehot <= {DEM_WAYS{1'b0}};
       upd_hit_way <= {DEM_WAY_BITS{1'b0}};
       upd_hit_bucket <= {DEM_BUCKET_BITS{1'b0}};
       upd_hit_slot <= {DEM_SLOT_BITS{1'b0}};
@@ -846,6 +851,8 @@ module dem_upd (
       upd_phase <= upd_phase_next;
       upd_victim_way <= upd_victim_way_next;
       upd_victims_left <= upd_victims_left_next;
+      upd_scan_ready <= upd_scan_at_r;
+      upd_scan_empty <= upd_scan_at_d && upd_scan_empty_d;
 
       if (upd_accept) begin
         upd_rr_last <= upd_pick[SRC_MIG] ? SRC_MIG[SRC_BITS-1:0] :
@@ -857,6 +864,11 @@ module dem_upd (
         upd_op_to <= cmd_op_to;
       end
 
+      // Opcode decode, a cycle behind the opcode. It is first read when the
+      // operation's first PROBE reaches _s.
+      upd_op_delete <= (upd_op_code == DEM_OP_DELETE);
+      upd_op_modify <= (upd_op_code == DEM_OP_MODIFY);
+
       // Request: loaded by the sequencer, taken by the scheduler
       if (upd_req_new) begin
         upd_req_valid <= 1'b1;
@@ -867,6 +879,7 @@ module dem_upd (
         if (upd_req_next_kind == DEM_KIND_SCAN) begin
           upd_req_scan_way <= upd_mig_from;
           upd_req_scan_bucket <= mig_move_bucket;
+          upd_scan_select <= way_onehot(upd_mig_from);
         end
       end else if (upd_grant) begin
         upd_req_valid <= 1'b0;
@@ -877,7 +890,6 @@ module dem_upd (
 
       // First PROBE results
       if (upd_probe_at_s && upd_phase_first) begin
-        upd_hit_onehot <= key_way_hit_s;
         upd_hit_way <= key_way_s;
         upd_hit_bucket <= key_bucket_s;
         upd_hit_slot <= key_slot_s;
@@ -898,9 +910,11 @@ module dem_upd (
     end
   end
 
-  // Operation data
+  // Operation data. The source's fields are taken in every idle cycle rather
+  // than only at accept, so that these wide enables do not wait for the
+  // arbitration. Nothing reads them between operations.
   always @(posedge clk) begin
-    if (upd_accept) begin
+    if (upd_idle) begin
       upd_op_key <= upd_pick[SRC_LRN] ? lrn_ins_key : cmd_op_key;
       upd_op_action <= upd_pick[SRC_LRN] ? lrn_ins_action : cmd_op_action;
       upd_op_degree <= cmd_op_degree;
@@ -908,23 +922,29 @@ module dem_upd (
       upd_op_init <= cmd_op_init;
       upd_op_xorout <= cmd_op_xorout;
       upd_op_reflect <= cmd_op_reflect;
-    end else if (upd_scan_at_r) begin
+    end else if (upd_scan_ready) begin
       upd_op_key <= upd_scan_key;
       upd_op_action <= upd_scan_action;
     end
 
-    if (upd_scan_at_d) begin
-      upd_vacate_word <=
-          bucket_clear(upd_scan_word, lowest_slot(upd_scan_word[DEM_BW_VALID_LSB+:DEM_SLOTS]));
+    // Bucket word of the hit with its slot emptied, for DELETE
+    if (upd_probe_at_s && upd_phase_first) begin
+      upd_hit_clear_word <= bucket_clear(upd_hit_word_s, key_slot_s);
     end
 
-    if (upd_req_new) begin
-      case (upd_req_next_key)
-        KEY_SOURCE: upd_req_key <= upd_pick[SRC_LRN] ? lrn_ins_key : cmd_op_key;
-        KEY_SCAN: upd_req_key <= upd_scan_key;
-        KEY_VICTIM: upd_req_key <= upd_victim_pick_key;
-        default: upd_req_key <= upd_req_key;
-      endcase
+    if (upd_scan_at_d) begin
+      upd_vacate_word <=
+          bucket_clear(upd_scan_word_d, lowest_slot(upd_scan_word_d[DEM_BW_VALID_LSB+:DEM_SLOTS]));
+    end
+
+    if (upd_scan_at_r) begin
+      upd_scan_key <= upd_scan_key_r;
+      upd_scan_action <= upd_scan_action_r;
+    end
+
+    // Taken in every decide cycle, used only by a victim PROBE
+    if (upd_decide) begin
+      upd_req_victim_key <= upd_victim_pick_key;
     end
   end
 
@@ -942,7 +962,10 @@ module dem_upd (
       .upd_slot_kind(upd_slot_kind)
   );
 
-  assign upd_slot_key = upd_req_key;
+  // A victim PROBE carries the victim's key, every other slot the
+  // operation's own key (a WRITE slot's key is not used)
+  assign upd_req_victim = (upd_phase == PH_VICTIM);
+  assign upd_slot_key = upd_req_victim ? upd_req_victim_key : upd_op_key;
   assign upd_slot_mask = upd_req_mask;
   assign upd_slot_scan_way = upd_req_scan_way;
   assign upd_slot_scan_bucket = upd_req_scan_bucket;
@@ -981,6 +1004,7 @@ module dem_upd (
   dem_upd_write u_write (
       .clk(clk),
       .rst_n(rst_n),
+      .upd_write_plan(upd_decide),
       .upd_write_load(upd_write_load),
       .upd_write_start(upd_write_start),
       .upd_write_end(upd_write_at_d),
@@ -1072,7 +1096,7 @@ module dem_upd (
       .key_stash_s(key_stash_s),
       .key_stash_index_s(key_stash_index_s),
       .key_action_s(key_action_s),
-      .upd_write_load(upd_write_load),
+      .upd_res_load(upd_decide),
       .upd_res_next_status(upd_res_next_status),
       .upd_res_next_way(upd_res_next_way),
       .upd_res_next_bucket(upd_res_next_bucket),

@@ -18,7 +18,7 @@ module dem_upd_cpl (
     key_stash_s,
     key_stash_index_s,
     key_action_s,
-    upd_write_load,
+    upd_res_load,
     upd_res_next_status,
     upd_res_next_way,
     upd_res_next_bucket,
@@ -75,7 +75,7 @@ module dem_upd_cpl (
   input wire [DEM_STASH_BITS-1:0] key_stash_index_s;
   input wire [DEM_ACTION_BITS-1:0] key_action_s;
   // result of a planned WRITE
-  input wire upd_write_load;
+  input wire upd_res_load;
   input wire [DEM_STATUS_BITS-1:0] upd_res_next_status;
   input wire [DEM_WAY_BITS-1:0] upd_res_next_way;
   input wire [DEM_BUCKET_BITS-1:0] upd_res_next_bucket;
@@ -119,7 +119,8 @@ module dem_upd_cpl (
   reg upd_release_write;
   wire upd_fin_cpl;
 
-  // Result of the WRITE, reported once it has passed _d
+  // Result of the WRITE, reported once it has passed _d. It is taken in every
+  // decide cycle, so that its load does not wait for the decision.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_res_status <= DEM_ST_OK;
@@ -128,7 +129,7 @@ module dem_upd_cpl (
       upd_res_slot <= {DEM_SLOT_BITS{1'b0}};
       upd_res_stash <= 1'b0;
       upd_res_stash_index <= {DEM_STASH_BITS{1'b0}};
-    end else if (upd_write_load) begin
+    end else if (upd_res_load) begin
       upd_res_status <= upd_res_next_status;
       upd_res_way <= upd_res_next_way;
       upd_res_bucket <= upd_res_next_bucket;
