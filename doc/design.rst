@@ -199,10 +199,16 @@ Its probe data is therefore always current when it writes. It serves three
 sources round-robin: the command queue, the migration engine and (in the
 flow build) the learn unit.
 
-It takes a pipeline slot by holding lookup ready low for one cycle. The
-slot scheduler allows that only when at least 15 lookup cycles have passed
-since the previous taken slot, and only while there is work, which gives
-the 15-in-16 lookup rate.
+The engine is two modules. The sequencer (``dem_upd_seq``) holds the
+arbitration, the operation state machine and the slot requests, and makes
+the decision after each PROBE. ``dem_upd`` holds the operation's data, the
+selects of the scanned entry and of the victims, and ties in the slot
+scheduler, placement, write registers, roles and completions.
+
+The engine takes a pipeline slot by holding lookup ready low for one
+cycle. The slot scheduler allows that only when at least 15 lookup cycles
+have passed since the previous taken slot, and only while there is work,
+which gives the 15-in-16 lookup rate.
 
 .. list-table::
    :header-rows: 1

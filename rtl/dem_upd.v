@@ -1,9 +1,9 @@
-// Update engine. It runs one table operation at a time, taken round-robin
-// from the command unit, the migration engine and the learn unit, and does
-// every read and write in a lookup slot taken by the scheduler. An operation
-// probes first (a move scans the old way before that), decides from the probe
-// results, and ends with at most one WRITE slot, so each table change is
-// atomic for lookups.
+// Update engine. It runs one table operation at a time and does every read
+// and write in a lookup slot taken by the scheduler, so each table change is
+// atomic for lookups. The sequencer steps the operation through its slots.
+// This level holds the operation's data (its key and action, the scanned
+// entry and the victim fields) and ties the sequencer to the scheduler,
+// placement, write, roles and completion blocks.
 module dem_upd (
     clk,
     rst_n,
@@ -227,28 +227,6 @@ module dem_upd (
   output wire upd_busy;
   output wire [DEM_SEQ_BITS-1:0] upd_seq;
 
-  localparam integer STATE_BITS = 3;
-  localparam [STATE_BITS-1:0] ST_IDLE = 3'd0;
-  localparam [STATE_BITS-1:0] ST_CONTROL = 3'd1;
-  localparam [STATE_BITS-1:0] ST_HASH_LOAD = 3'd2;
-  localparam [STATE_BITS-1:0] ST_HASH_WAIT = 3'd3;
-  localparam [STATE_BITS-1:0] ST_SLOT = 3'd4;
-  localparam [STATE_BITS-1:0] ST_DECIDE = 3'd5;
-  localparam [STATE_BITS-1:0] ST_WRITE = 3'd6;
-
-  localparam integer PHASE_BITS = 2;
-  localparam [PHASE_BITS-1:0] PH_SCAN = 2'd0;
-  localparam [PHASE_BITS-1:0] PH_FIRST = 2'd1;
-  localparam [PHASE_BITS-1:0] PH_VICTIM = 2'd2;
-
-  localparam integer SOURCES = 3;
-  localparam integer SRC_CMD = 0;
-  localparam integer SRC_MIG = 1;
-  localparam integer SRC_LRN = 2;
-  localparam integer SRC_BITS = 2;
-
-  localparam [DEM_WAY_BITS-1:0] WAY_COUNT = DEM_WAYS[DEM_WAY_BITS-1:0];
-
   // Bucket word with one slot emptied
   function [DEM_BW_BITS-1:0] bucket_clear;
     input [DEM_BW_BITS-1:0] word;
@@ -280,51 +258,16 @@ module dem_upd (
     end
   endfunction
 
-  function [DEM_WAY_BITS-1:0] lowest_way;
-    input [DEM_WAYS-1:0] ways;
-    integer position;
-    begin
-      lowest_way = {DEM_WAY_BITS{1'b0}};
-      for (position = DEM_WAYS - 1; position >= 0; position = position - 1) begin
-        if (ways[position]) begin
-          lowest_way = position[DEM_WAY_BITS-1:0];
-        end
-      end
-    end
-  endfunction
-
-  function [DEM_WAYS-1:0] way_onehot;
-    input [DEM_WAY_BITS-1:0] way_index;
-    integer position;
-    begin
-      way_onehot = {DEM_WAYS{1'b0}};
-      for (position = 0; position < DEM_WAYS; position = position + 1) begin
-        way_onehot[position] = (way_index == position[DEM_WAY_BITS-1:0]);
-      end
-    end
-  endfunction
-
-  // Arbitration
+  // Operation state from the sequencer
   wire upd_table_ready;
-  reg [SRC_BITS-1:0] upd_rr_last;
-  reg [SOURCES-1:0] upd_pick;
   wire upd_idle;
   wire upd_decide;
-  wire upd_can_accept;
-  wire upd_accept;
-  wire upd_cmd_table_op;
+  wire upd_pick_learn;
+  wire upd_op_learn;
+  wire upd_op_move;
+  wire [DEM_WAY_BITS-1:0] upd_op_way;
 
-  // Operation
-  reg [STATE_BITS-1:0] upd_state;
-  reg [STATE_BITS-1:0] upd_state_next;
-  reg [PHASE_BITS-1:0] upd_phase;
-  reg [PHASE_BITS-1:0] upd_phase_next;
-  wire upd_phase_first;
-  reg upd_op_learn;
-  reg upd_op_move;
-  reg [DEM_OPCODE_BITS-1:0] upd_op_code;
-  reg [DEM_WAY_BITS-1:0] upd_op_way;
-  reg [DEM_WAY_BITS-1:0] upd_op_to;
+  // Operation data
   reg [DEM_KEY_BITS-1:0] upd_op_key;
   reg [DEM_ACTION_BITS-1:0] upd_op_action;
   reg [DEM_DEGREE_BITS-1:0] upd_op_degree;
@@ -332,51 +275,35 @@ module dem_upd (
   reg [DEM_CRC_BITS-1:0] upd_op_init;
   reg [DEM_CRC_BITS-1:0] upd_op_xorout;
   reg upd_op_reflect;
-  reg upd_op_delete;
-  reg upd_op_modify;
 
   // Slot request
-  reg upd_req_valid;
-  reg upd_req_sent;
-  reg [DEM_KIND_BITS-1:0] upd_req_kind;
-  reg [DEM_KEY_BITS-1:0] upd_req_victim_key;
+  wire upd_req_valid;
+  wire [DEM_KIND_BITS-1:0] upd_req_kind;
+  wire [DEM_WAYS-1:0] upd_req_mask;
+  wire [DEM_WAYS-1:0] upd_req_cand;
+  wire [DEM_WAY_BITS-1:0] upd_req_scan_way;
+  wire [DEM_BUCKET_BITS-1:0] upd_req_scan_bucket;
   wire upd_req_victim;
-  reg [DEM_WAYS-1:0] upd_req_mask;
-  reg [DEM_WAYS-1:0] upd_req_cand;
-  reg [DEM_WAY_BITS-1:0] upd_req_scan_way;
-  reg [DEM_BUCKET_BITS-1:0] upd_req_scan_bucket;
-  reg upd_req_new;
-  reg [DEM_KIND_BITS-1:0] upd_req_next_kind;
-  reg [DEM_WAYS-1:0] upd_req_next_mask;
-  reg [DEM_WAYS-1:0] upd_req_next_cand;
+  reg [DEM_KEY_BITS-1:0] upd_req_victim_key;
   wire upd_grant;
 
   // Slot results
   wire upd_scan_at_d;
   wire upd_scan_at_r;
+  wire upd_scan_ready;
   wire upd_probe_at_d;
   wire upd_probe_at_r;
   wire upd_probe_at_s;
+  wire upd_phase_first;
   wire upd_write_at_d;
-  reg [DEM_WAYS-1:0] upd_scan_select;
+  wire [DEM_WAYS-1:0] upd_scan_select;
   reg [DEM_BW_BITS-1:0] upd_scan_word_d;
   reg [DEM_KEY_BITS-1:0] upd_scan_key_r;
   reg [DEM_ACTION_BITS-1:0] upd_scan_action_r;
-  reg upd_scan_ready;
   wire upd_scan_empty_d;
-  reg upd_scan_empty;
   reg [DEM_KEY_BITS-1:0] upd_scan_key;
   reg [DEM_ACTION_BITS-1:0] upd_scan_action;
   reg [DEM_BW_BITS-1:0] upd_vacate_word;
-
-  // First PROBE results at _s
-  reg [DEM_WAY_BITS-1:0] upd_hit_way;
-  reg [DEM_BUCKET_BITS-1:0] upd_hit_bucket;
-  reg [DEM_SLOT_BITS-1:0] upd_hit_slot;
-  reg upd_hit_stash;
-  reg [DEM_STASH_BITS-1:0] upd_hit_stash_index;
-  reg upd_stash_free;
-  reg [DEM_STASH_BITS-1:0] upd_stash_free_index;
   reg [DEM_BW_BITS-1:0] upd_hit_word_s;
   reg [DEM_BW_BITS-1:0] upd_hit_clear_word;
 
@@ -393,11 +320,7 @@ module dem_upd (
   wire [DEM_WAYS*DEM_BW_BITS-1:0] upd_first_word;
   wire [DEM_WAYS*DEM_KEY_BITS-1:0] upd_victim_keys;
   wire [DEM_WAYS*DEM_ACTION_BITS-1:0] upd_victim_actions;
-  reg [DEM_WAY_BITS-1:0] upd_victim_way;
-  reg [DEM_WAY_BITS-1:0] upd_victim_way_next;
-  reg [DEM_WAYS-1:0] upd_victims_left;
-  reg [DEM_WAYS-1:0] upd_victims_left_next;
-  wire [DEM_WAYS-1:0] upd_victims_open;
+  wire [DEM_WAY_BITS-1:0] upd_victim_way;
   wire [DEM_WAY_BITS-1:0] upd_victim_pick;
   reg [DEM_KEY_BITS-1:0] upd_victim_pick_key;
   reg [DEM_KEY_BITS-1:0] upd_victim_key;
@@ -405,115 +328,62 @@ module dem_upd (
   reg [DEM_BUCKET_BITS-1:0] upd_evict_bucket;
   reg [DEM_SLOT_BITS-1:0] upd_evict_slot;
   reg [DEM_BW_BITS-1:0] upd_evict_word;
-  wire upd_probe_last;
 
   // Write plan
-  reg upd_write_load;
-  reg upd_plan_target;
-  reg [DEM_WAY_BITS-1:0] upd_plan_target_way;
-  reg [DEM_BUCKET_BITS-1:0] upd_plan_target_bucket;
-  reg [DEM_SLOT_BITS-1:0] upd_plan_target_slot;
-  reg [DEM_BW_BITS-1:0] upd_plan_target_word;
-  reg upd_plan_target_bkt;
-  reg upd_plan_target_key;
-  reg upd_plan_target_act;
-  reg upd_plan_target_victim;
-  reg upd_plan_evict;
-  reg upd_plan_vacate;
-  reg upd_plan_stash;
-  reg [DEM_STASH_BITS-1:0] upd_plan_stash_index;
-  reg upd_plan_stash_valid;
+  wire upd_write_load;
+  wire upd_plan_target;
+  wire [DEM_WAY_BITS-1:0] upd_plan_target_way;
+  wire [DEM_BUCKET_BITS-1:0] upd_plan_target_bucket;
+  wire [DEM_SLOT_BITS-1:0] upd_plan_target_slot;
+  wire [DEM_BW_BITS-1:0] upd_plan_target_word;
+  wire upd_plan_target_bkt;
+  wire upd_plan_target_key;
+  wire upd_plan_target_act;
+  wire upd_plan_target_victim;
+  wire upd_plan_evict;
+  wire upd_plan_vacate;
+  wire upd_plan_stash;
+  wire [DEM_STASH_BITS-1:0] upd_plan_stash_index;
+  wire upd_plan_stash_valid;
   wire upd_write_start;
 
   // Result of a WRITE
-  reg [DEM_STATUS_BITS-1:0] upd_res_next_status;
-  reg [DEM_WAY_BITS-1:0] upd_res_next_way;
-  reg [DEM_BUCKET_BITS-1:0] upd_res_next_bucket;
-  reg [DEM_SLOT_BITS-1:0] upd_res_next_slot;
-  reg upd_res_next_stash;
-  reg [DEM_STASH_BITS-1:0] upd_res_next_stash_index;
+  wire [DEM_STATUS_BITS-1:0] upd_res_next_status;
+  wire [DEM_WAY_BITS-1:0] upd_res_next_way;
+  wire [DEM_BUCKET_BITS-1:0] upd_res_next_bucket;
+  wire [DEM_SLOT_BITS-1:0] upd_res_next_slot;
+  wire upd_res_next_stash;
+  wire [DEM_STASH_BITS-1:0] upd_res_next_stash_index;
 
   // Finish
-  reg upd_fin;
-  reg upd_fin_commit;
-  reg upd_fin_end;
-  reg [DEM_STATUS_BITS-1:0] upd_fin_status;
-  reg upd_fin_loc_s;
-  reg upd_fin_write;
-  reg upd_fin_action;
-  reg [DEM_MOVE_BITS-1:0] upd_fin_move_result;
+  wire upd_fin;
+  wire upd_fin_commit;
+  wire upd_fin_end;
+  wire [DEM_STATUS_BITS-1:0] upd_fin_status;
+  wire upd_fin_loc_s;
+  wire upd_fin_write;
+  wire upd_fin_action;
+  wire [DEM_MOVE_BITS-1:0] upd_fin_move_result;
 
   // Roles and walk end
   wire [DEM_WAYS-1:0] upd_cand_mask;
   wire [DEM_WAYS-1:0] upd_from_mask;
-  reg upd_role_start;
-  reg upd_role_resume;
-  reg upd_end_pending;
-  reg upd_end_paused;
-  reg [31:0] upd_end_moves;
-  wire upd_rehash_args_ok;
+  wire upd_role_start;
+  wire upd_role_resume;
+  wire upd_end_paused;
+  wire [31:0] upd_end_moves;
 
   wire upd_probe_release;
 
   integer way;
 
-  // Source arbitration, round-robin from the last source served
+  // Table ready after reset
   assign upd_table_ready = bkt_init_done && hash_ready;
-  assign upd_idle = (upd_state == ST_IDLE);
-  assign upd_decide = (upd_state == ST_DECIDE);
-  assign upd_can_accept = upd_idle && upd_table_ready && !upd_end_pending;
-
-  always @(*) begin
-    upd_pick = {SOURCES{1'b0}};
-    case (upd_rr_last)
-      SRC_CMD[SRC_BITS-1:0]: begin
-        if (mig_move_valid) upd_pick[SRC_MIG] = 1'b1;
-        else if (lrn_ins_valid) upd_pick[SRC_LRN] = 1'b1;
-        else if (cmd_op_valid) upd_pick[SRC_CMD] = 1'b1;
-      end
-      SRC_MIG[SRC_BITS-1:0]: begin
-        if (lrn_ins_valid) upd_pick[SRC_LRN] = 1'b1;
-        else if (cmd_op_valid) upd_pick[SRC_CMD] = 1'b1;
-        else if (mig_move_valid) upd_pick[SRC_MIG] = 1'b1;
-      end
-      default: begin
-        if (cmd_op_valid) upd_pick[SRC_CMD] = 1'b1;
-        else if (mig_move_valid) upd_pick[SRC_MIG] = 1'b1;
-        else if (lrn_ins_valid) upd_pick[SRC_LRN] = 1'b1;
-      end
-    endcase
-  end
-
-  assign upd_op_ready = upd_can_accept && upd_pick[SRC_CMD];
-  assign upd_move_ready = upd_can_accept && upd_pick[SRC_MIG];
-  assign upd_ins_ready = upd_can_accept && upd_pick[SRC_LRN];
-  assign upd_accept = upd_can_accept && (|upd_pick);
-
-  assign upd_cmd_table_op = (cmd_op_opcode == DEM_OP_SEARCH) || (cmd_op_opcode == DEM_OP_INSERT) ||
-      (cmd_op_opcode == DEM_OP_DELETE) || (cmd_op_opcode == DEM_OP_MODIFY);
-
-  assign upd_phase_first = (upd_phase == PH_FIRST);
-
-  // Slot results. A stage shows our slot only once its request has been
-  // granted: the previous slot left _s before that, since slots are 16 cycles
-  // apart, so a SCAN that ended at _d cannot be mistaken for the next one.
-  assign upd_scan_at_d = upd_req_sent && (upd_req_kind == DEM_KIND_SCAN) &&
-      (top_kind_d == DEM_KIND_SCAN);
-  assign upd_scan_at_r = upd_req_sent && (upd_req_kind == DEM_KIND_SCAN) &&
-      (top_kind_r == DEM_KIND_SCAN);
-  assign upd_probe_at_d = upd_req_sent && (upd_req_kind == DEM_KIND_PROBE) &&
-      (top_kind_d == DEM_KIND_PROBE);
-  assign upd_probe_at_r = upd_req_sent && (upd_req_kind == DEM_KIND_PROBE) &&
-      upd_phase_first && (top_kind_r == DEM_KIND_PROBE);
-  assign upd_probe_at_s = upd_req_sent && (upd_req_kind == DEM_KIND_PROBE) &&
-      (top_kind_s == DEM_KIND_PROBE);
-  assign upd_write_at_d = upd_req_sent && (upd_req_kind == DEM_KIND_WRITE) &&
-      (top_kind_d == DEM_KIND_WRITE);
 
   // Scanned bucket of the from way. The way is selected by a one-hot copy
   // of the scan way, and the key and action are registered before they are
-  // used: the 5-to-1 select of a 320-bit key did not fit in one cycle in
-  // front of the request register.
+  // used, because a 5-to-1 select of a 320-bit key left too little slack in
+  // front of the registers it feeds.
   always @(*) begin
     upd_scan_word_d = {DEM_BW_BITS{1'b0}};
     upd_scan_key_r = {DEM_KEY_BITS{1'b0}};
@@ -530,10 +400,7 @@ module dem_upd (
 
   assign upd_scan_empty_d = ~|upd_scan_word_d[DEM_BW_VALID_LSB+:DEM_SLOTS];
 
-  // Victims and the hit way's bucket word
-  assign upd_victims_open = upd_phase_first ? (upd_cand_mask & upd_first_read) : upd_victims_left;
-  assign upd_victim_pick  = lowest_way(upd_victims_open);
-
+  // Victim fields and the hit way's bucket word
   always @(*) begin
     upd_victim_pick_key = {DEM_KEY_BITS{1'b0}};
     upd_victim_key = {DEM_KEY_BITS{1'b0}};
@@ -558,365 +425,13 @@ module dem_upd (
     end
   end
 
-  // This PROBE is the operation's last slot when it ends without a WRITE
-  assign upd_probe_last = upd_phase_first ?
-      (key_hit_s || (!upd_place_valid && (upd_victims_open == {DEM_WAYS{1'b0}}) &&
-      !key_stash_free_s)) :
-      (!upd_place_valid && (upd_victims_left == {DEM_WAYS{1'b0}}) && !upd_stash_free);
-
-  assign upd_rehash_args_ok = (upd_op_way < WAY_COUNT) && (upd_op_way != upd_spare) &&
-      (upd_op_to == upd_spare);
-
-  // Operation sequencer
-  always @(*) begin
-    upd_state_next = upd_state;
-    upd_phase_next = upd_phase;
-    upd_req_new = 1'b0;
-    upd_req_next_kind = DEM_KIND_PROBE;
-    upd_req_next_mask = upd_cand_mask;
-    upd_req_next_cand = upd_cand_mask;
-    upd_victim_way_next = upd_victim_way;
-    upd_victims_left_next = upd_victims_left;
-
-    upd_fin = 1'b0;
-    upd_fin_commit = 1'b0;
-    upd_fin_end = 1'b0;
-    upd_fin_status = DEM_ST_OK;
-    upd_fin_loc_s = 1'b0;
-    upd_fin_write = 1'b0;
-    upd_fin_action = 1'b0;
-    upd_fin_move_result = DEM_MOVE_EMPTY;
-
-    upd_write_load = 1'b0;
-    upd_plan_target = 1'b0;
-    upd_plan_target_way = upd_place_way;
-    upd_plan_target_bucket = upd_place_bucket;
-    upd_plan_target_slot = upd_place_slot;
-    upd_plan_target_word = upd_place_word;
-    upd_plan_target_bkt = 1'b1;
-    upd_plan_target_key = 1'b1;
-    upd_plan_target_act = 1'b1;
-    upd_plan_target_victim = 1'b0;
-    upd_plan_evict = 1'b0;
-    upd_plan_vacate = 1'b0;
-    upd_plan_stash = 1'b0;
-    upd_plan_stash_index = upd_stash_free_index;
-    upd_plan_stash_valid = 1'b1;
-
-    upd_res_next_status = DEM_ST_OK;
-    upd_res_next_way = upd_place_way;
-    upd_res_next_bucket = upd_place_bucket;
-    upd_res_next_slot = upd_place_slot;
-    upd_res_next_stash = 1'b0;
-    upd_res_next_stash_index = {DEM_STASH_BITS{1'b0}};
-
-    upd_role_start = 1'b0;
-    upd_role_resume = 1'b0;
-
-    case (upd_state)
-      // Walk end first, then the next source
-      ST_IDLE: begin
-        if (upd_end_pending) begin
-          upd_fin = 1'b1;
-          upd_fin_commit = 1'b1;
-          upd_fin_end = 1'b1;
-          upd_fin_status = upd_end_paused ? DEM_ST_STASHFULL : DEM_ST_OK;
-        end else if (upd_accept) begin
-          if (upd_pick[SRC_MIG]) begin
-            upd_req_new = 1'b1;
-            upd_req_next_kind = DEM_KIND_SCAN;
-            upd_req_next_mask = upd_from_mask;
-            upd_phase_next = PH_SCAN;
-            upd_state_next = ST_SLOT;
-          end else if (upd_pick[SRC_LRN] || upd_cmd_table_op) begin
-            upd_req_new = 1'b1;
-            upd_req_next_mask = upd_lookup_mask;
-            upd_phase_next = PH_FIRST;
-            upd_state_next = ST_SLOT;
-          end else begin
-            upd_state_next = ST_CONTROL;
-          end
-        end
-      end
-
-      // LOADPOLY and REHASH checks
-      ST_CONTROL: begin
-        upd_state_next = ST_IDLE;
-        case (upd_op_code)
-          DEM_OP_LOADPOLY: begin
-            if ((upd_op_way == upd_spare) && (upd_mig_state == DEM_MIG_IDLE)) begin
-              upd_state_next = ST_HASH_LOAD;
-            end else begin
-              upd_fin = 1'b1;
-              upd_fin_commit = 1'b1;
-              upd_fin_status = DEM_ST_BUSY;
-            end
-          end
-          DEM_OP_REHASH: begin
-            if (upd_mig_state == DEM_MIG_PAUSED && upd_op_way == upd_mig_from &&
-                upd_op_to == upd_spare) begin
-              upd_role_resume = 1'b1;
-            end else if (upd_mig_state != DEM_MIG_IDLE) begin
-              upd_fin = 1'b1;
-              upd_fin_commit = 1'b1;
-              upd_fin_status = DEM_ST_BUSY;
-            end else if (upd_rehash_args_ok) begin
-              upd_role_start = 1'b1;
-            end else begin
-              upd_fin = 1'b1;
-              upd_fin_status = DEM_ST_BADARG;
-            end
-          end
-          default: begin
-            upd_fin = 1'b1;
-            upd_fin_status = DEM_ST_BADCMD;
-          end
-        endcase
-      end
-
-      // Builder handshake, then wait for the matrix
-      ST_HASH_LOAD: begin
-        if (hash_load_ready) begin
-          upd_state_next = ST_HASH_WAIT;
-        end
-      end
-
-      ST_HASH_WAIT: begin
-        if (hash_load_done) begin
-          upd_fin = 1'b1;
-          upd_fin_commit = 1'b1;
-          upd_state_next = ST_IDLE;
-        end
-      end
-
-      // Slot results. Operations without a WRITE end at _s, so the next
-      // operation's PROBE can still take the next slot.
-      ST_SLOT: begin
-        if (upd_scan_empty) begin
-          upd_fin = 1'b1;
-          upd_fin_move_result = DEM_MOVE_EMPTY;
-          upd_state_next = ST_IDLE;
-        end else if (upd_scan_ready) begin
-          upd_req_new = 1'b1;
-          upd_phase_next = PH_FIRST;
-        end else if (upd_probe_at_s) begin
-          upd_state_next = ST_DECIDE;
-          if (upd_phase_first) begin
-            if (upd_op_code == DEM_OP_SEARCH) begin
-              upd_fin = 1'b1;
-              upd_fin_commit = 1'b1;
-              upd_fin_status = key_hit_s ? DEM_ST_HIT : DEM_ST_MISS;
-              upd_fin_loc_s = key_hit_s;
-              upd_fin_action = key_hit_s;
-              upd_state_next = ST_IDLE;
-            end else if ((upd_op_delete || upd_op_modify) && !key_hit_s) begin
-              upd_fin = 1'b1;
-              upd_fin_commit = 1'b1;
-              upd_fin_status = DEM_ST_NOTFOUND;
-              upd_state_next = ST_IDLE;
-            end else if (!upd_op_move && !upd_op_delete && !upd_op_modify && key_hit_s) begin
-              upd_fin = 1'b1;
-              upd_fin_commit = 1'b1;
-              upd_fin_status = DEM_ST_EXISTS;
-              upd_fin_loc_s = 1'b1;
-              upd_state_next = ST_IDLE;
-            end
-          end
-        end
-      end
-
-      // Write plan, next victim, stash or FULL
-      ST_DECIDE: begin
-        upd_plan_vacate   = upd_op_move;
-        upd_req_next_kind = DEM_KIND_WRITE;
-        if (upd_op_delete || upd_op_modify) begin
-          upd_write_load = 1'b1;
-          upd_plan_vacate = 1'b0;
-          upd_plan_stash = upd_hit_stash;
-          upd_plan_stash_index = upd_hit_stash_index;
-          upd_plan_stash_valid = upd_op_modify;
-          upd_plan_target = !upd_hit_stash;
-          upd_plan_target_way = upd_hit_way;
-          upd_plan_target_bucket = upd_hit_bucket;
-          upd_plan_target_slot = upd_hit_slot;
-          upd_plan_target_word = upd_hit_clear_word;
-          upd_plan_target_bkt = upd_op_delete;
-          upd_plan_target_key = 1'b0;
-          upd_plan_target_act = upd_op_modify;
-          upd_res_next_way = upd_hit_way;
-          upd_res_next_bucket = upd_hit_bucket;
-          upd_res_next_slot = upd_hit_slot;
-          upd_res_next_stash = upd_hit_stash;
-          upd_res_next_stash_index = upd_hit_stash_index;
-        end else if (upd_place_valid && upd_phase_first) begin
-          upd_write_load  = 1'b1;
-          upd_plan_target = 1'b1;
-        end else if (upd_place_valid) begin
-          // Relocation: the victim moves to the chosen bucket and the new key
-          // takes its slot
-          upd_write_load = 1'b1;
-          upd_plan_target = 1'b1;
-          upd_plan_target_victim = 1'b1;
-          upd_plan_evict = 1'b1;
-          upd_res_next_way = upd_victim_way;
-          upd_res_next_bucket = upd_evict_bucket;
-          upd_res_next_slot = upd_evict_slot;
-        end else if (upd_victims_open != {DEM_WAYS{1'b0}}) begin
-          upd_req_next_kind = DEM_KIND_PROBE;
-          upd_req_next_cand = upd_cand_mask & ~way_onehot(upd_victim_pick);
-          upd_victim_way_next = upd_victim_pick;
-          upd_victims_left_next = upd_victims_open & ~way_onehot(upd_victim_pick);
-          upd_phase_next = PH_VICTIM;
-        end else if (upd_stash_free) begin
-          upd_write_load = 1'b1;
-          upd_plan_stash = 1'b1;
-          upd_res_next_status = DEM_ST_STASHED;
-          upd_res_next_way = {DEM_WAY_BITS{1'b0}};
-          upd_res_next_bucket = {DEM_BUCKET_BITS{1'b0}};
-          upd_res_next_slot = {DEM_SLOT_BITS{1'b0}};
-          upd_res_next_stash = 1'b1;
-          upd_res_next_stash_index = upd_stash_free_index;
-        end else begin
-          upd_fin = 1'b1;
-          upd_fin_commit = !upd_op_move;
-          upd_fin_status = DEM_ST_FULL;
-          upd_fin_move_result = DEM_MOVE_NOROOM;
-        end
-
-        if (upd_fin) begin
-          upd_state_next = ST_IDLE;
-        end else if (upd_write_load) begin
-          upd_req_new = 1'b1;
-          upd_state_next = ST_WRITE;
-        end else begin
-          upd_req_new = 1'b1;
-          upd_state_next = ST_SLOT;
-        end
-      end
-
-      // Last write done at _d
-      ST_WRITE: begin
-        if (upd_write_at_d) begin
-          upd_fin = 1'b1;
-          upd_fin_commit = 1'b1;
-          upd_fin_write = 1'b1;
-          upd_fin_move_result = DEM_MOVE_DONE;
-          upd_state_next = ST_IDLE;
-        end
-      end
-
-      default: begin
-        upd_state_next = ST_IDLE;
-      end
-    endcase
-  end
-
-  // Control state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upd_state <= ST_IDLE;
-      upd_phase <= PH_FIRST;
-      upd_rr_last <= SRC_LRN[SRC_BITS-1:0];
-      upd_op_learn <= 1'b0;
-      upd_op_move <= 1'b0;
-      upd_op_code <= {DEM_OPCODE_BITS{1'b0}};
-      upd_op_way <= {DEM_WAY_BITS{1'b0}};
-      upd_op_to <= {DEM_WAY_BITS{1'b0}};
-      upd_op_delete <= 1'b0;
-      upd_op_modify <= 1'b0;
-      upd_req_valid <= 1'b0;
-      upd_req_sent <= 1'b0;
-      upd_req_kind <= DEM_KIND_NONE;
-      upd_req_mask <= {DEM_WAYS{1'b0}};
-      upd_req_cand <= {DEM_WAYS{1'b0}};
-      upd_req_scan_way <= {DEM_WAY_BITS{1'b0}};
-      upd_req_scan_bucket <= {DEM_BUCKET_BITS{1'b0}};
-      upd_scan_select <= {DEM_WAYS{1'b0}};
-      upd_scan_ready <= 1'b0;
-      upd_scan_empty <= 1'b0;
-      upd_victim_way <= {DEM_WAY_BITS{1'b0}};
-      upd_victims_left <= {DEM_WAYS{1'b0}};
-      upd_hit_way <= {DEM_WAY_BITS{1'b0}};
-      upd_hit_bucket <= {DEM_BUCKET_BITS{1'b0}};
-      upd_hit_slot <= {DEM_SLOT_BITS{1'b0}};
-      upd_hit_stash <= 1'b0;
-      upd_hit_stash_index <= {DEM_STASH_BITS{1'b0}};
-      upd_stash_free <= 1'b0;
-      upd_stash_free_index <= {DEM_STASH_BITS{1'b0}};
-      upd_end_pending <= 1'b0;
-      upd_end_paused <= 1'b0;
-      upd_end_moves <= 32'd0;
-    end else begin
-      upd_state <= upd_state_next;
-      upd_phase <= upd_phase_next;
-      upd_victim_way <= upd_victim_way_next;
-      upd_victims_left <= upd_victims_left_next;
-      upd_scan_ready <= upd_scan_at_r;
-      upd_scan_empty <= upd_scan_at_d && upd_scan_empty_d;
-
-      if (upd_accept) begin
-        upd_rr_last <= upd_pick[SRC_MIG] ? SRC_MIG[SRC_BITS-1:0] :
-            upd_pick[SRC_LRN] ? SRC_LRN[SRC_BITS-1:0] : SRC_CMD[SRC_BITS-1:0];
-        upd_op_learn <= upd_pick[SRC_LRN];
-        upd_op_move <= upd_pick[SRC_MIG];
-        upd_op_code <= upd_pick[SRC_CMD] ? cmd_op_opcode : DEM_OP_INSERT;
-        upd_op_way <= cmd_op_way;
-        upd_op_to <= cmd_op_to;
-      end
-
-      // Opcode decode, a cycle behind the opcode. It is first read when the
-      // operation's first PROBE reaches _s.
-      upd_op_delete <= (upd_op_code == DEM_OP_DELETE);
-      upd_op_modify <= (upd_op_code == DEM_OP_MODIFY);
-
-      // Request: loaded by the sequencer, taken by the scheduler
-      if (upd_req_new) begin
-        upd_req_valid <= 1'b1;
-        upd_req_sent  <= 1'b0;
-        upd_req_kind  <= upd_req_next_kind;
-        upd_req_mask  <= upd_req_next_mask;
-        upd_req_cand  <= upd_req_next_cand;
-        if (upd_req_next_kind == DEM_KIND_SCAN) begin
-          upd_req_scan_way <= upd_mig_from;
-          upd_req_scan_bucket <= mig_move_bucket;
-          upd_scan_select <= way_onehot(upd_mig_from);
-        end
-      end else if (upd_grant) begin
-        upd_req_valid <= 1'b0;
-        upd_req_sent  <= 1'b1;
-      end else if (upd_fin || upd_probe_at_s) begin
-        upd_req_sent <= 1'b0;
-      end
-
-      // First PROBE results
-      if (upd_probe_at_s && upd_phase_first) begin
-        upd_hit_way <= key_way_s;
-        upd_hit_bucket <= key_bucket_s;
-        upd_hit_slot <= key_slot_s;
-        upd_hit_stash <= key_stash_s;
-        upd_hit_stash_index <= key_stash_index_s;
-        upd_stash_free <= key_stash_free_s;
-        upd_stash_free_index <= key_stash_free_index_s;
-      end
-
-      // Walk end, held until the engine is between operations
-      if (mig_end_valid) begin
-        upd_end_pending <= 1'b1;
-        upd_end_paused  <= mig_end_paused;
-        upd_end_moves   <= mig_end_moves;
-      end else if (upd_fin_end) begin
-        upd_end_pending <= 1'b0;
-      end
-    end
-  end
-
   // Operation data. The source's fields are taken in every idle cycle rather
   // than only at accept, so that these wide enables do not wait for the
   // arbitration. Nothing reads them between operations.
   always @(posedge clk) begin
     if (upd_idle) begin
-      upd_op_key <= upd_pick[SRC_LRN] ? lrn_ins_key : cmd_op_key;
-      upd_op_action <= upd_pick[SRC_LRN] ? lrn_ins_action : cmd_op_action;
+      upd_op_key <= upd_pick_learn ? lrn_ins_key : cmd_op_key;
+      upd_op_action <= upd_pick_learn ? lrn_ins_action : cmd_op_action;
       upd_op_degree <= cmd_op_degree;
       upd_op_poly <= cmd_op_poly;
       upd_op_init <= cmd_op_init;
@@ -948,6 +463,116 @@ module dem_upd (
     end
   end
 
+  // Sequencer
+  dem_upd_seq u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .upd_table_ready(upd_table_ready),
+      .cmd_op_valid(cmd_op_valid),
+      .upd_op_ready(upd_op_ready),
+      .cmd_op_opcode(cmd_op_opcode),
+      .cmd_op_way(cmd_op_way),
+      .cmd_op_to(cmd_op_to),
+      .mig_move_valid(mig_move_valid),
+      .upd_move_ready(upd_move_ready),
+      .mig_move_bucket(mig_move_bucket),
+      .mig_end_valid(mig_end_valid),
+      .mig_end_paused(mig_end_paused),
+      .mig_end_moves(mig_end_moves),
+      .lrn_ins_valid(lrn_ins_valid),
+      .upd_ins_ready(upd_ins_ready),
+      .hash_load_ready(hash_load_ready),
+      .hash_load_done(hash_load_done),
+      .upd_grant(upd_grant),
+      .top_kind_d(top_kind_d),
+      .top_kind_r(top_kind_r),
+      .top_kind_s(top_kind_s),
+      .key_hit_s(key_hit_s),
+      .key_way_s(key_way_s),
+      .key_bucket_s(key_bucket_s),
+      .key_slot_s(key_slot_s),
+      .key_stash_s(key_stash_s),
+      .key_stash_index_s(key_stash_index_s),
+      .key_stash_free_s(key_stash_free_s),
+      .key_stash_free_index_s(key_stash_free_index_s),
+      .upd_scan_empty_d(upd_scan_empty_d),
+      .upd_place_valid(upd_place_valid),
+      .upd_place_way(upd_place_way),
+      .upd_place_bucket(upd_place_bucket),
+      .upd_place_slot(upd_place_slot),
+      .upd_place_word(upd_place_word),
+      .upd_first_read(upd_first_read),
+      .upd_evict_bucket(upd_evict_bucket),
+      .upd_evict_slot(upd_evict_slot),
+      .upd_hit_clear_word(upd_hit_clear_word),
+      .upd_spare(upd_spare),
+      .upd_mig_state(upd_mig_state),
+      .upd_mig_from(upd_mig_from),
+      .upd_lookup_mask(upd_lookup_mask),
+      .upd_cand_mask(upd_cand_mask),
+      .upd_from_mask(upd_from_mask),
+      .upd_idle(upd_idle),
+      .upd_decide(upd_decide),
+      .upd_pick_learn(upd_pick_learn),
+      .upd_busy(upd_busy),
+      .upd_hash_valid(upd_hash_valid),
+      .upd_op_learn(upd_op_learn),
+      .upd_op_move(upd_op_move),
+      .upd_op_way(upd_op_way),
+      .upd_req_valid(upd_req_valid),
+      .upd_req_kind(upd_req_kind),
+      .upd_req_mask(upd_req_mask),
+      .upd_req_cand(upd_req_cand),
+      .upd_req_scan_way(upd_req_scan_way),
+      .upd_req_scan_bucket(upd_req_scan_bucket),
+      .upd_req_victim(upd_req_victim),
+      .upd_scan_select(upd_scan_select),
+      .upd_scan_at_d(upd_scan_at_d),
+      .upd_scan_at_r(upd_scan_at_r),
+      .upd_scan_ready(upd_scan_ready),
+      .upd_probe_at_d(upd_probe_at_d),
+      .upd_probe_at_r(upd_probe_at_r),
+      .upd_probe_at_s(upd_probe_at_s),
+      .upd_phase_first(upd_phase_first),
+      .upd_write_at_d(upd_write_at_d),
+      .upd_victim_way(upd_victim_way),
+      .upd_victim_pick(upd_victim_pick),
+      .upd_write_load(upd_write_load),
+      .upd_plan_target(upd_plan_target),
+      .upd_plan_target_way(upd_plan_target_way),
+      .upd_plan_target_bucket(upd_plan_target_bucket),
+      .upd_plan_target_slot(upd_plan_target_slot),
+      .upd_plan_target_word(upd_plan_target_word),
+      .upd_plan_target_bkt(upd_plan_target_bkt),
+      .upd_plan_target_key(upd_plan_target_key),
+      .upd_plan_target_act(upd_plan_target_act),
+      .upd_plan_target_victim(upd_plan_target_victim),
+      .upd_plan_evict(upd_plan_evict),
+      .upd_plan_vacate(upd_plan_vacate),
+      .upd_plan_stash(upd_plan_stash),
+      .upd_plan_stash_index(upd_plan_stash_index),
+      .upd_plan_stash_valid(upd_plan_stash_valid),
+      .upd_res_next_status(upd_res_next_status),
+      .upd_res_next_way(upd_res_next_way),
+      .upd_res_next_bucket(upd_res_next_bucket),
+      .upd_res_next_slot(upd_res_next_slot),
+      .upd_res_next_stash(upd_res_next_stash),
+      .upd_res_next_stash_index(upd_res_next_stash_index),
+      .upd_fin(upd_fin),
+      .upd_fin_commit(upd_fin_commit),
+      .upd_fin_end(upd_fin_end),
+      .upd_fin_status(upd_fin_status),
+      .upd_fin_loc_s(upd_fin_loc_s),
+      .upd_fin_write(upd_fin_write),
+      .upd_fin_action(upd_fin_action),
+      .upd_fin_move_result(upd_fin_move_result),
+      .upd_role_start(upd_role_start),
+      .upd_role_resume(upd_role_resume),
+      .upd_end_paused(upd_end_paused),
+      .upd_end_moves(upd_end_moves),
+      .upd_probe_release(upd_probe_release)
+  );
+
   assign upd_write_start = upd_grant && (upd_req_kind == DEM_KIND_WRITE);
 
   // Slot scheduler
@@ -964,7 +589,6 @@ module dem_upd (
 
   // A victim PROBE carries the victim's key, every other slot the
   // operation's own key (a WRITE slot's key is not used)
-  assign upd_req_victim = (upd_phase == PH_VICTIM);
   assign upd_slot_key = upd_req_victim ? upd_req_victim_key : upd_op_key;
   assign upd_slot_mask = upd_req_mask;
   assign upd_slot_scan_way = upd_req_scan_way;
@@ -1066,7 +690,6 @@ module dem_upd (
   );
 
   // Hash configuration load
-  assign upd_hash_valid = (upd_state == ST_HASH_LOAD);
   assign upd_hash_way = upd_op_way;
   assign upd_hash_degree = upd_op_degree;
   assign upd_hash_poly = upd_op_poly;
@@ -1075,8 +698,6 @@ module dem_upd (
   assign upd_hash_reflect = upd_op_reflect;
 
   // Results
-  assign upd_probe_release = upd_probe_at_s && upd_op_learn && upd_probe_last;
-
   dem_upd_cpl u_cpl (
       .clk(clk),
       .rst_n(rst_n),
@@ -1128,7 +749,5 @@ module dem_upd (
       .upd_mig_resume(upd_mig_resume),
       .upd_seq(upd_seq)
   );
-
-  assign upd_busy = (upd_state != ST_IDLE);
 
 endmodule

@@ -15,6 +15,7 @@ rtl/dem_upd_place.v
 rtl/dem_upd_write.v
 rtl/dem_upd_roles.v
 rtl/dem_upd_cpl.v
+rtl/dem_upd_seq.v
 rtl/dem_upd.v
 rtl/dem_cmd_axil.v
 rtl/dem_cmd_regs.v

@@ -10,6 +10,7 @@ import signal
 import subprocess
 import sys
 import time
+from collections import namedtuple
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -30,6 +31,11 @@ STARTED = re.compile(r"^(TEST \S+ seed \d+:|tb_hash: \d+ configurations)", re.M)
 
 class TableError(Exception):
     pass
+
+
+# Where a row's old text was found in a copy. result is "placed",
+# "line-gone" or "ambiguous"; file and line are None unless it was placed.
+Placement = namedtuple("Placement", ["result", "file", "line", "note"])
 
 
 # Table and side files
@@ -114,30 +120,76 @@ def copy_design(dest, revision=None):
     return dest
 
 
+def unit_files(tree, unit):
+    """RTL files of one unit in a copy, relative to the copy, in name order."""
+    # The unit map belongs to the draw script; it is imported here, not at the
+    # top, because that script imports this one
+    from draw_mutants import unit_of
+    return [path.relative_to(tree).as_posix() for path in sorted((tree / "rtl").glob("*.v"))
+            if unit_of(path.name) == unit]
+
+
+def matching_lines(path, old):
+    lines = path.read_text(encoding="utf-8").splitlines(keepends=True)
+    return lines, [index for index, text in enumerate(lines) if text.strip() == old]
+
+
+def find_row(tree, row):
+    """Where the row's old text is in the copy.
+
+    The row's own file comes first, at the occurrence nearest the recorded
+    line. When the text is no longer there, as after a module was split, the
+    other RTL files of the row's unit are searched, and the text must then
+    occur exactly once among them. The line of the Placement counts from 1.
+    """
+    own = tree / row["file"]
+    if own.exists():
+        lines, found = matching_lines(own, row["old"])
+        if found:
+            index = min(found, key=lambda candidate: (abs(candidate + 1 - row["line"]), candidate))
+            note = "" if index + 1 == row["line"] else f"found at line {index + 1}"
+            return Placement("placed", row["file"], index + 1, note)
+    places = []
+    for name in unit_files(tree, row["unit"]):
+        if name == row["file"]:
+            continue
+        _, found = matching_lines(tree / name, row["old"])
+        places.extend((name, index + 1) for index in found)
+    if len(places) == 1:
+        name, line = places[0]
+        return Placement("placed", name, line, f"moved, found in {name} at line {line}")
+    if places:
+        where = ", ".join(f"{name}:{line}" for name, line in places)
+        return Placement("ambiguous", None, None,
+                         f"old text occurs {len(places)} times in the unit's other files ({where})")
+    return Placement("line-gone", None, None,
+                     f"old text not found in {row['file']} or the other files of unit {row['unit']}")
+
+
 def apply_row(tree, row):
     """Put the row's new text in place of its old text in the copy.
 
-    Returns the line number it was found at, or None when the line is gone.
+    Returns the Placement that find_row gives.
     """
     tree = Path(tree).resolve()
-    target = (tree / row["file"]).resolve()
-    if tree not in target.parents:
+    own = (tree / row["file"]).resolve()
+    if tree not in own.parents:
         raise TableError(f"{row['id']}: {row['file']} is outside the copy")
-    original = (ROOT / row["file"]).resolve()
+    placement = find_row(tree, row)
+    if placement.result != "placed":
+        return placement
+    target = (tree / placement.file).resolve()
+    original = (ROOT / placement.file).resolve()
     if original.exists() and os.path.samefile(target, original):
         raise TableError(f"{row['id']}: refusing to edit the working tree")
 
     lines = target.read_text(encoding="utf-8").splitlines(keepends=True)
-    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not found:
-        return None
-    index = min(found, key=lambda candidate: (abs(candidate + 1 - row["line"]), candidate))
-    text = lines[index]
+    text = lines[placement.line - 1]
     indent = text[: len(text) - len(text.lstrip())]
     ending = "\n" if text.endswith("\n") else ""
-    lines[index] = indent + row["new"] + ending
+    lines[placement.line - 1] = indent + row["new"] + ending
     target.write_text("".join(lines), encoding="utf-8")
-    return index + 1
+    return placement
 
 
 def build_of(test):
@@ -213,18 +265,17 @@ def run_row(row, options):
     tree = copy_design(work / "tree", options.rev)
     outcome = {"seconds": 0.0, "note": ""}
 
-    at_line = apply_row(tree, row)
-    if at_line is None:
-        outcome["result"] = "line-gone"
-        outcome["note"] = f"old text not found in {row['file']}"
+    placement = apply_row(tree, row)
+    note = placement.note
+    outcome["note"] = note
+    if placement.result != "placed":
+        outcome["result"] = placement.result
     else:
-        if at_line != row["line"]:
-            outcome["note"] = f"found at line {at_line}"
         built, message = lint_design(tree, build_of(row["test"]), options.verilator, options.slang)
         if not built:
             outcome["result"] = "no-build"
             (work / "lint.log").write_text(message, encoding="utf-8")
-            outcome["note"] = f"lint failed, see {work / 'lint.log'}"
+            outcome["note"] = f"{note}; lint failed, see {work / 'lint.log'}".lstrip("; ")
         elif options.dry_run:
             outcome["result"] = "applied"
         else:
@@ -238,7 +289,7 @@ def run_row(row, options):
                 outcome["result"] = "killed"
             else:
                 outcome["result"] = "no-build"
-                outcome["note"] = "the test never started, see make.log"
+                outcome["note"] = f"{note}; the test never started, see make.log".lstrip("; ")
             keep_logs(tree, work / "logs")
 
     if not options.keep:
@@ -314,6 +365,7 @@ def summarize(rows, outcomes, waivers, dry_run):
             "survived": "needs a test that kills it or an equivalence proof",
             "no-build": "does not build, remove the row",
             "line-gone": "line is gone, remove the row",
+            "ambiguous": "old text is in several files of its unit, so the row cannot be placed",
             "timeout": "ran out of wall-clock time, not a kill",
         }[result]
         print(f"{row['id']} {result}: {row['file']}:{row['line']} {row['operator']} "
@@ -387,8 +439,9 @@ def main():
             row = futures[future]
             outcome = future.result()
             outcomes[row["id"]] = outcome
+            where = f" {outcome['note']}" if outcome["note"] else ""
             print(f"{row['id']} {outcome['result']:9} {row['unit']:6} {row['operator']:12} "
-                  f"{row['test']} ({outcome['seconds']:.0f} s)", flush=True)
+                  f"{row['test']} ({outcome['seconds']:.0f} s){where}", flush=True)
 
     results = options.build / ("lint.tsv" if options.dry_run else "results.tsv")
     write_results(results, rows, outcomes, waivers)

@@ -1,23 +1,29 @@
 # m17: default of upd_evict_bucket in dem_upd
 
-# The default is only used if upd_victim_way holds a way of DEM_WAYS or more,
-# which it never does. Both copies start the register from its reset value,
-# and its partition keeps the victim pick that loads it, so the PDR engine
-# can prove that the register stays in range.
+# The default is only used if the sequencer's upd_victim_way holds a way of
+# DEM_WAYS or more, which it never does. Both copies are flattened, so that
+# the register, the victim pick that loads it and the select that reads it
+# sit in one module. Both start the register from its reset value, and its
+# partition keeps the victim pick, so the PDR engine can prove that the
+# register stays in range.
 
 [gold]
-read_verilog -I sizes -I gold/rtl/include gold/rtl/dem_upd_sched.v gold/rtl/dem_upd_place.v gold/rtl/dem_upd_write.v gold/rtl/dem_upd_roles.v gold/rtl/dem_upd_cpl.v gold/rtl/dem_upd.v
+read_verilog -I sizes -I gold/rtl/include gold/rtl/dem_upd_sched.v gold/rtl/dem_upd_place.v gold/rtl/dem_upd_write.v gold/rtl/dem_upd_roles.v gold/rtl/dem_upd_cpl.v gold/rtl/dem_upd_seq.v gold/rtl/dem_upd.v
 prep -top dem_upd
-setattr -set init 3'b000 dem_upd/upd_victim_way
+flatten
+opt_clean
+setattr -set init 3'b000 dem_upd/u_seq.upd_victim_way
 
 [gate]
-read_verilog -I sizes -I gate/rtl/include gate/rtl/dem_upd_sched.v gate/rtl/dem_upd_place.v gate/rtl/dem_upd_write.v gate/rtl/dem_upd_roles.v gate/rtl/dem_upd_cpl.v gate/rtl/dem_upd.v
+read_verilog -I sizes -I gate/rtl/include gate/rtl/dem_upd_sched.v gate/rtl/dem_upd_place.v gate/rtl/dem_upd_write.v gate/rtl/dem_upd_roles.v gate/rtl/dem_upd_cpl.v gate/rtl/dem_upd_seq.v gate/rtl/dem_upd.v
 prep -top dem_upd
-setattr -set init 3'b000 dem_upd/upd_victim_way
+flatten
+opt_clean
+setattr -set init 3'b000 dem_upd/u_seq.upd_victim_way
 
 [partition dem_upd]
-sticky upd_victim_way,upd_victim_way_next,upd_victim_pick
-name victim upd_victim_way
+sticky *upd_victim_way,*upd_victim_way_next,*upd_victim_pick
+name victim u_seq.upd_victim_way
 
 [strategy sat]
 use sat

@@ -38,8 +38,10 @@ def prove(row, build, options):
     # Gold is the RTL as it stands, gate the same with the row applied
     copy_rtl(work / "gold", options.rev)
     copy_rtl(work / "gate", options.rev)
-    if apply_row(work / "gate", row) is None:
-        return False, 0.0, f"old text not found in {row['file']}"
+    placement = apply_row(work / "gate", row)
+    where = placement.note
+    if placement.result != "placed":
+        return False, 0.0, where
     (work / "sizes").mkdir()
     shutil.copyfile(work / "gold" / "rtl" / "include" / build / "dem_build.vh",
                     work / "sizes" / "dem_build.vh")
@@ -54,7 +56,7 @@ def prove(row, build, options):
 
     # eqy leaves a PASS file only when every partition was proved
     passed = code == 0 and (work / row["id"] / "PASS").exists()
-    note = "" if passed else f"no proof, see {work / 'eqy.log'}"
+    note = where if passed else f"{where}; no proof, see {work / 'eqy.log'}".lstrip("; ")
     return passed, seconds, note
 
 
