@@ -230,8 +230,11 @@ A few outcomes are worked out as follows:
      - empty, partial, full
      - learn_full, regs (flow build only)
 
-The learn bins and ``cg_queue.cp_event`` apply to the flow build only; the
-host build has no learn unit.
+Array bins are numbered from 0 as Verilator names them: ``first[w]``,
+``relocated[w]`` and ``hit_way[w]`` are for physical way w, and
+``false_digest[n]`` is a false digest match in n + 1 ways. The learn bins
+and ``cg_queue.cp_event`` apply to the flow build only, because the host
+build has no learn unit.
 
 Known gaps
 ----------
