@@ -1,0 +1,366 @@
+// Formal harness of the table invariants on the whole top level
+module dem_table_formal (
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_awvalid,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_arvalid,
+    s_axil_rready,
+    lkp_valid,
+    lkp_key,
+    lkp_tag
+);
+  `include "dem_build.vh"
+  `include "dem_defs.vh"
+  `include "dem_formal.vh"
+
+  localparam integer BANK_DEPTH = DEM_BUCKETS * DEM_SLOTS;
+  localparam integer ENTRY_BITS = DEM_BUCKET_BITS + DEM_DIGEST_BITS;
+  localparam integer TABLE_ENTRIES = DEM_WAYS * BANK_DEPTH + DEM_STASH_ENTRIES;
+  localparam integer RES_DELAY = DEM_LATENCY + 1;
+  localparam integer SELECT_DELAY = DEM_STAGE_S + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_awvalid;
+  input wire [DEM_AXI_DATA_BITS-1:0] s_axil_wdata;
+  input wire [DEM_AXI_DATA_BITS/8-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  input wire s_axil_bready;
+  input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  input wire s_axil_arvalid;
+  input wire s_axil_rready;
+  input wire lkp_valid;
+  input wire [DEM_KEY_BITS-1:0] lkp_key;
+  input wire [DEM_TAG_BITS-1:0] lkp_tag;
+
+  wire s_axil_awready;
+  wire s_axil_wready;
+  wire [1:0] s_axil_bresp;
+  wire s_axil_bvalid;
+  wire s_axil_arready;
+  wire [DEM_AXI_DATA_BITS-1:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire s_axil_rvalid;
+  wire lkp_ready;
+  wire res_valid;
+  wire res_hit;
+  wire [DEM_ACTION_BITS-1:0] res_action;
+  wire [DEM_WAY_BITS-1:0] res_way;
+  wire [DEM_BUCKET_BITS-1:0] res_bucket;
+  wire [DEM_SLOT_BITS-1:0] res_slot;
+  wire res_stash;
+  wire [DEM_STASH_BITS-1:0] res_stash_index;
+  wire [DEM_TAG_BITS-1:0] res_tag;
+  wire irq;
+
+  dem_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .lkp_valid(lkp_valid),
+      .lkp_ready(lkp_ready),
+      .lkp_key(lkp_key),
+      .lkp_tag(lkp_tag),
+      .res_valid(res_valid),
+      .res_hit(res_hit),
+      .res_action(res_action),
+      .res_way(res_way),
+      .res_bucket(res_bucket),
+      .res_slot(res_slot),
+      .res_stash(res_stash),
+      .res_stash_index(res_stash_index),
+      .res_tag(res_tag),
+      .irq(irq)
+  );
+
+  // Start in reset
+  reg first_cycle = 1'b1;
+
+  always @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always @(*) begin
+    if (first_cycle) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Tracked key: the first key of the hash stand-in's set, so free but fixed
+  // for the whole run
+  localparam integer SET_KEYS = DEM_FORMAL_SET_KEYS;
+
+  wire [DEM_KEY_BITS-1:0] tracked_key = dut.u_hash.hash_key_set[DEM_KEY_BITS-1:0];
+
+  // Commands use keys of the set. Every operation takes at least one slot and
+  // slots are 16 cycles apart, so a run no deeper than SET_KEYS slots takes
+  // no more operations than there are free keys, and the set can match any
+  // choice of their keys.
+  reg [SET_KEYS-1:0] command_key_match;
+  integer index;
+
+  always @(*) begin
+    for (index = 0; index < SET_KEYS; index = index + 1) begin
+      command_key_match[index] =
+          (dut.u_hash.hash_key_set[index*DEM_KEY_BITS+:DEM_KEY_BITS] == dut.u_upd.cmd_op_key);
+    end
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (|command_key_match);
+    end
+  end
+
+  // Table as lookups see it. A WRITE slot writes the bucket memories at _f,
+  // the stash at _m and the key banks at _d, so in its _m and _d cycles we
+  // take the key bank words, and in its _m cycle the stash entry, from the
+  // update engine's write port, which holds them until the slot is past _d.
+  wire write_at_m = (dut.u_key.top_kind_m == DEM_KIND_WRITE);
+  wire write_at_d = (dut.u_key.top_kind_d == DEM_KIND_WRITE);
+  wire key_write_pending = write_at_m || write_at_d;
+  wire stash_write_pending = write_at_m && dut.u_upd.upd_stash_we;
+
+  wire [DEM_BW_BITS-1:0] bucket_word[0:DEM_WAYS-1][0:DEM_BUCKETS-1];
+  wire [DEM_KEY_BITS-1:0] bank_key[0:DEM_WAYS-1][0:BANK_DEPTH-1];
+  wire entry_valid[0:TABLE_ENTRIES-1];
+  wire [DEM_KEY_BITS-1:0] entry_key[0:TABLE_ENTRIES-1];
+
+  genvar way;
+  genvar bucket;
+  genvar slot;
+  genvar entry;
+  genvar other;
+  generate
+    for (way = 0; way < DEM_WAYS; way = way + 1) begin : g_way
+      wire [DEM_KB_ADDR_BITS-1:0] write_addr;
+
+      assign write_addr = dut.u_upd.upd_kb_addr[way*DEM_KB_ADDR_BITS+:DEM_KB_ADDR_BITS];
+
+      for (bucket = 0; bucket < DEM_BUCKETS; bucket = bucket + 1) begin : g_bucket
+        assign bucket_word[way][bucket] = dut.u_bkt.g_way[way].u_ram.g_model.ram_array[bucket];
+      end
+
+      for (entry = 0; entry < BANK_DEPTH; entry = entry + 1) begin : g_entry
+        assign bank_key[way][entry] = (key_write_pending && dut.u_upd.upd_key_we[way] &&
+            write_addr == entry) ?
+            dut.u_upd.upd_key_wdata[way*DEM_KEY_BITS+:DEM_KEY_BITS] :
+            dut.u_key.g_way[way].u_key_ram.g_model.ram_array[entry];
+        assign entry_valid[way*BANK_DEPTH+entry] =
+            bucket_word[way][entry/DEM_SLOTS][DEM_BW_VALID_LSB+entry%DEM_SLOTS];
+        assign entry_key[way*BANK_DEPTH+entry] = bank_key[way][entry];
+      end
+    end
+
+    for (entry = 0; entry < DEM_STASH_ENTRIES; entry = entry + 1) begin : g_stash
+      wire write_here;
+
+      assign write_here = stash_write_pending && dut.u_upd.upd_stash_index == entry;
+      assign entry_valid[DEM_WAYS*BANK_DEPTH+entry] = write_here ?
+          dut.u_upd.upd_stash_valid : dut.u_key.u_stash.key_stash_valid[entry];
+      assign entry_key[DEM_WAYS*BANK_DEPTH+entry] = write_here ?
+          dut.u_upd.upd_stash_key : dut.u_key.u_stash.g_entry[entry].key_stash_entry_key;
+    end
+  endgenerate
+
+  // The memories power up with any contents, and a reset leaves them to the
+  // init sweep, so the table is checked only once the sweep is done
+  wire checks_on = dut.u_bkt.bkt_init_done;
+
+`ifdef DEM_FORMAL_BUCKETS
+  // Digests are unique within a bucket and occupancy counts the valid slots
+  generate
+    for (way = 0; way < DEM_WAYS; way = way + 1) begin : g_bucket_check
+      for (bucket = 0; bucket < DEM_BUCKETS; bucket = bucket + 1) begin : g_bucket
+        wire [DEM_BW_BITS-1:0] word = bucket_word[way][bucket];
+        wire [DEM_SLOTS-1:0] valid = word[DEM_BW_VALID_LSB+:DEM_SLOTS];
+        wire [DEM_OCC_BITS-1:0] occupancy = word[DEM_BW_OCC_LSB+:DEM_OCC_BITS];
+        wire [DEM_OCC_BITS-1:0] valid_count = valid[0] + valid[1] + valid[2] + valid[3];
+
+        always @(*) begin
+          if (checks_on) begin
+            assert (occupancy == valid_count);
+          end
+        end
+
+        for (slot = 0; slot < DEM_SLOTS; slot = slot + 1) begin : g_slot
+          for (other = slot + 1; other < DEM_SLOTS; other = other + 1) begin : g_other
+            always @(*) begin
+              if (checks_on && valid[slot] && valid[other]) begin
+                assert (word[DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] !=
+                        word[DEM_BW_DIGEST_LSB+other*DEM_DIGEST_BITS+:DEM_DIGEST_BITS]);
+              end
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // The spare holds nothing outside a migration
+  generate
+    for (way = 0; way < DEM_WAYS; way = way + 1) begin : g_spare_check
+      for (bucket = 0; bucket < DEM_BUCKETS; bucket = bucket + 1) begin : g_bucket
+        always @(*) begin
+          if (checks_on && dut.u_upd.upd_mig_state == DEM_MIG_IDLE && dut.u_upd.upd_spare == way) begin
+            assert (bucket_word[way][bucket][DEM_BW_VALID_LSB+:DEM_SLOTS] == {DEM_SLOTS{1'b0}});
+          end
+        end
+      end
+    end
+  endgenerate
+`endif
+
+`ifdef DEM_FORMAL_KEYS
+  // A slot that holds the tracked key is in its bucket with its digest. The
+  // tracked key is free, so this covers every key.
+  wire [ENTRY_BITS-1:0] tracked_hash[0:DEM_WAYS-1];
+
+  generate
+    for (way = 0; way < DEM_WAYS; way = way + 1) begin : g_key_check
+      assign tracked_hash[way] = dut.u_hash.g_way[way].hash_set_entries[ENTRY_BITS-1:0];
+
+      for (entry = 0; entry < BANK_DEPTH; entry = entry + 1) begin : g_entry
+        always @(*) begin
+          if (checks_on && entry_valid[way*BANK_DEPTH+entry] && bank_key[way][entry] == tracked_key) begin
+            assert (tracked_hash[way][DEM_BUCKET_BITS-1:0] == entry / DEM_SLOTS);
+            assert (tracked_hash[way][ENTRY_BITS-1:DEM_BUCKET_BITS] ==
+                    bucket_word[way][entry/DEM_SLOTS][DEM_BW_DIGEST_LSB+(entry%DEM_SLOTS)*DEM_DIGEST_BITS+:DEM_DIGEST_BITS]);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // No key is held twice across the ways and the stash. The tracked key is
+  // free, so this covers every pair of entries, and because it is checked in
+  // every cycle it also shows that a move never leaves a second copy behind.
+  wire [TABLE_ENTRIES-1:0] tracked_copies;
+
+  generate
+    for (entry = 0; entry < TABLE_ENTRIES; entry = entry + 1) begin : g_copy
+      assign tracked_copies[entry] = entry_valid[entry] && entry_key[entry] == tracked_key;
+    end
+  endgenerate
+
+  always @(*) begin
+    if (checks_on) begin
+      assert ((tracked_copies & (tracked_copies - 1'b1)) == {TABLE_ENTRIES{1'b0}});
+    end
+  end
+`endif
+
+  // Present: an INSERT of the tracked key completed with OK, STASHED or
+  // EXISTS, and no DELETE of it has been taken since
+  wire engine_rst_n = dut.u_upd.rst_n;
+  wire op_taken = dut.u_upd.cmd_op_valid && dut.u_upd.upd_op_ready;
+  wire op_tracked = dut.u_upd.cmd_op_key == tracked_key;
+  reg  insert_pending;
+  reg  present;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      insert_pending <= 1'b0;
+      present <= 1'b0;
+    end else begin
+      if (dut.u_upd.upd_cpl_valid && !dut.u_upd.upd_cpl_rehash) begin
+        insert_pending <= 1'b0;
+        if (insert_pending && (dut.u_upd.upd_cpl_status == DEM_ST_OK ||
+            dut.u_upd.upd_cpl_status == DEM_ST_STASHED ||
+            dut.u_upd.upd_cpl_status == DEM_ST_EXISTS)) begin
+          present <= 1'b1;
+        end
+      end
+      if (op_taken) begin
+        insert_pending <= op_tracked && dut.u_upd.cmd_op_opcode == DEM_OP_INSERT;
+        if (op_tracked && dut.u_upd.cmd_op_opcode == DEM_OP_DELETE) begin
+          present <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Lookups in flight: any lookup, and lookups of the tracked key that was
+  // present from acceptance on
+  reg lookup_history[1:RES_DELAY];
+  reg tracked_history[1:RES_DELAY];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      for (stage = 1; stage <= RES_DELAY; stage = stage + 1) begin
+        lookup_history[stage]  <= 1'b0;
+        tracked_history[stage] <= 1'b0;
+      end
+    end else begin
+      lookup_history[1]  <= lkp_valid && lkp_ready;
+      tracked_history[1] <= lkp_valid && lkp_ready && lkp_key == tracked_key && present;
+      for (stage = 2; stage <= RES_DELAY; stage = stage + 1) begin
+        lookup_history[stage]  <= lookup_history[stage-1];
+        tracked_history[stage] <= tracked_history[stage-1] && present;
+      end
+    end
+  end
+
+`ifdef DEM_FORMAL_LOOKUP
+  // Hits at the select stage, ways and stash apart
+  reg stash_hit_s;
+  wire [DEM_WAYS-1:0] way_hit_s = dut.u_key.key_way_hit_s;
+  wire [1:0] hit_count_s = way_hit_s[0] + way_hit_s[1] + way_hit_s[2] + stash_hit_s;
+
+  always @(posedge clk) begin
+    stash_hit_s <= dut.u_key.key_stash_hit_c;
+  end
+
+  always @(*) begin
+    if (checks_on && lookup_history[SELECT_DELAY]) begin
+      assert (hit_count_s <= 2'd1);
+    end
+    if (checks_on && tracked_history[SELECT_DELAY]) begin
+      assert (hit_count_s == 2'd1);
+    end
+    if (checks_on && tracked_history[RES_DELAY]) begin
+      assert (res_valid && res_hit);
+    end
+  end
+
+`endif
+
+`ifdef DEM_FORMAL_REACH
+  // Reach: a lookup of the tracked key, present since an INSERT completed,
+  // returns its hit. The job expects this assertion to fail, which shows
+  // that the other jobs' depth covers a table write and lookups after it.
+  always @(*) begin
+    if (checks_on) begin
+      assert (!(tracked_history[RES_DELAY] && res_valid && res_hit));
+    end
+  end
+`endif
+
+endmodule
