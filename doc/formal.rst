@@ -95,6 +95,14 @@ before each step and one step per empty bucket.
 Results
 -------
 
+Each job is bounded model checking from reset (``abc bmc3``) and states its
+depth in its own file. Depth 60 is what two CI cores allow: the first
+operation takes its PROBE slot at about cycle 23 and its WRITE lands at
+about cycle 42, so the jobs cover every command sequence with one table
+write, and lookups accepted before and after it. The reach job shows that a
+lookup of a freshly inserted key returns its hit at cycle 57. Run times were
+measured on a shared machine, one job per core.
+
 .. list-table::
    :header-rows: 1
 
@@ -110,3 +118,26 @@ Results
      - one copy of every key, keys in their own bucket with their digest
      - bounded, BMC to depth 60
      - 7 min
+   * - ``table_lookup``
+     - at most one hit, exactly one for a present key
+     - bounded, BMC to depth 60
+     - 4 min
+   * - ``table_reach``
+     - a present key's lookup hits within the depth (cover)
+     - cover to depth 60
+     - 4 min
+
+Not proved
+----------
+
+None of the table properties is proved unbounded. k-induction would need
+invariants on the update engine's own registers, which change with its
+planned split, and property-directed reachability (``abc pdr``) did not
+close the progress bounds in 15 minutes, so the progress bounds are checked
+in simulation only. At depth 60 no relocation, stash entry, migration move
+or REHASH role swap is reached: a move needs an entry in the old way first
+and lands at about cycle 90, and a role swap after one move at about cycle
+175. These cases, DR2 among them, are covered by the simulation checker in
+the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
+``rehash_fill85_dr3``, ``rehash_fill90_dr3``) and not by a proof. The
+AXI4-Lite slave and the command unit's own checks are outside these jobs.

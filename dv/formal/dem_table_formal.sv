@@ -354,11 +354,11 @@ module dem_table_formal (
 
 `ifdef DEM_FORMAL_REACH
   // Reach: a lookup of the tracked key, present since an INSERT completed,
-  // returns its hit. The job expects this assertion to fail, which shows
-  // that the other jobs' depth covers a table write and lookups after it.
+  // returns its hit, so the other jobs' depth covers a table write and
+  // lookups after it
   always @(*) begin
     if (checks_on) begin
-      assert (!(tracked_history[RES_DELAY] && res_valid && res_hit));
+      cover (tracked_history[RES_DELAY] && res_valid && res_hit);
     end
   end
 `endif

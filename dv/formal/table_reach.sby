@@ -1,13 +1,12 @@
 # Reach check for the table jobs: within their depth a lookup of a present
-# key returns its hit. The assertion of this job is expected to fail.
+# key returns its hit.
 
 [options]
-mode bmc
-expect fail
+mode cover
 depth 60
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_REACH --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
