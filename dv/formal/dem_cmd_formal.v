@@ -50,6 +50,7 @@ module dem_cmd (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     bkt_init_done,
     hash_ready,
     upd_spare,
@@ -122,6 +123,7 @@ module dem_cmd (
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   input wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   input wire [31:0] upd_cpl_moves;
+  input wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   input wire bkt_init_done;
   input wire hash_ready;
   input wire [DEM_WAY_BITS-1:0] upd_spare;
