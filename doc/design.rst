@@ -242,6 +242,15 @@ at ``_s``. The placement choice is registered before the WRITE slot is
 requested, and the WRITE usually takes the next allowed slot, 16 cycles
 after its PROBE.
 
+The decision that follows a PROBE is the deepest logic in the engine, so
+no wide register waits for it. In the decide cycle the write plan, the
+result fields and the next victim's key are registered whatever the
+outcome. Only when a WRITE was decided does the write block spread the plan
+over the five ways, one cycle later, which is still before the WRITE slot
+can be granted. The source's key and action are taken in every idle cycle
+for the same reason, and a slot's key is then the operation's key, or the
+victim's key during a victim PROBE.
+
 Every operation the engine commits takes the next sequence number. The
 numbers let the testbench's reference model replay the exact order of
 commands and migration moves, which decides where keys land.
@@ -257,6 +266,12 @@ is left it probes the entry's key and places it by the insert rule over the
 three other active ways and the spare. The same WRITE clears the entry in
 f. When a bucket is empty the walk goes on to the next one, and when f is
 empty the roles swap.
+
+The SCAN result is taken in two steps. The bucket word is selected at
+``_d`` and the key and action at ``_r``, each by a one-hot copy of the from
+way, and both are registered before they are used. The empty check and the
+PROBE request therefore come one cycle later than the stages would allow,
+which still leaves the PROBE well inside the 16-cycle gap after the SCAN.
 
 While the walk runs, lookups probe f and s both, and every entry is in
 exactly one of them. Most entries go to the spare because it starts empty,
@@ -297,6 +312,29 @@ the completion into the 8-entry completion queue that software reads and
 pops. A command starts only when a completion entry is free, with one
 entry kept back while a REHASH walk is running, so a completion always has
 room.
+
+The opcode and argument checks are made on the staging registers when the
+doorbell is written, and their result is queued with the descriptor. The
+command queue is a 7-entry FIFO followed by a one-entry slice that holds the
+head. The slice is the eighth entry, so LEVELS and the full test count it,
+and it is refilled in the cycle after it empties. The update engine
+therefore captures a command straight from flops, with no FIFO read mux in
+front of it. The completion room flag is registered too: it is worked out
+one cycle ahead from the queue level and the REHASH answers still owed,
+since it gates the command handshake.
+
+The next command is offered in the same cycle as the completion of the one
+before it, with the entry that completion takes counted against the room.
+The update engine is idle from that cycle on, so back-to-back SEARCH
+commands can run at one every 16 cycles, and INSERT, DELETE and MODIFY
+that write at one every 32 (a PROBE and a WRITE slot).
+
+The register file decodes each AXI address in the cycle it is accepted,
+one cycle before the access is performed. A read then selects its word
+with a flat AND-OR of registered selects, and the doorbell, CPL_POP, the
+learn window and unmapped offsets of a write come from flops. This keeps
+the address decode out of the read data path and out of the carry chain of
+CNT_REFUSED.
 
 Reset
 -----
