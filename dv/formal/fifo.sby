@@ -9,7 +9,7 @@ depth16_cover depth16 cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 20
 cover: mode cover
 cover: depth 40
 
