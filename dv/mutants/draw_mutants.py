@@ -46,6 +46,31 @@ QUOTA = {
     "common": (1, 1),
 }
 
+# Rows of the second draw, 15 control and 15 data, taken after the update
+# engine was split into sequencer and datapath and the command unit gained a
+# register slice. The units whose RTL changed get at least four rows each.
+QUOTA_SECOND = {
+    "hash": (1, 2),
+    "bkt": (1, 1),
+    "key": (1, 2),
+    "upd": (3, 3),
+    "cmd": (2, 2),
+    "mig": (3, 1),
+    "lrn": (2, 2),
+    "top": (1, 1),
+    "common": (1, 1),
+}
+
+SHARES = {"first": QUOTA, "second": QUOTA_SECOND}
+
+# Files with a formal job that proves their whole behaviour at the formal
+# size. Their rows are run against the proof instead of a simulation.
+FORMAL_TESTS = {
+    "dem_upd_sched.v": "formal:upd_sched",
+    "dem_cmd_axil.v": "formal:cmd_axil",
+    "dem_fifo.v": "formal:fifo",
+}
+
 # Operators, in the order that breaks a tie. Each applies to the first match
 # on the line. For an assignment only the right-hand side is searched.
 OPERATORS = [
@@ -440,6 +465,8 @@ def elaborated(tree, line, build, slang="slang"):
 
 
 def other_build(test):
+    if test.startswith(run_mutants.FORMAL_PREFIX):
+        return test
     if "-flow" in test:
         return test.replace("-flow", "-host", 1)
     return test.replace("-host", "-flow", 1)
@@ -450,6 +477,8 @@ def other_build(test):
 def test_for(unit, line, operator=None):
     name = line.path.name
     code = code_of(line.raw)
+    if name in FORMAL_TESTS:
+        return FORMAL_TESTS[name]
     if unit == "hash":
         return "hash-sim-flow"
     if operator == "reset-invert":
@@ -610,12 +639,19 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--add", action="append", default=[],
                         help="further rows for a table that exists, as UNIT:CLASS:COUNT")
+    parser.add_argument("--shares", choices=[name for name in SHARES if name != "first"],
+                        help="further rows for a table that exists, by a share table of "
+                        "this script")
     options = parser.parse_args()
 
+    if options.shares:
+        options.add += [f"{unit}:{klass}:{count}"
+                        for unit, counts in SHARES[options.shares].items()
+                        for klass, count in zip(("control", "data"), counts) if count]
     if options.table.exists():
         if not options.add:
             print(f"draw_mutants: {options.table} exists. Rows are never drawn again; "
-                  "use --add to append new ones", file=sys.stderr)
+                  "use --add or --shares to append new ones", file=sys.stderr)
             return 2
         existing = run_mutants.read_table(options.table)
         try:

@@ -28,6 +28,11 @@ COPY_SKIP_ANYWHERE = {"__pycache__", "obj_dir"}
 # without one never got past compile or elaboration, so it is not a kill.
 STARTED = re.compile(r"^(TEST \S+ seed \d+:|tb_hash: \d+ configurations)", re.M)
 
+# A test named formal:JOB runs the formal job JOB of dv/formal on the copy.
+# Only a counterexample kills; an undecided proof or a crash does not.
+FORMAL_PREFIX = "formal:"
+
+
 class TableError(Exception):
     pass
 
@@ -144,6 +149,24 @@ def build_of(test):
     return "host" if "-host" in test else "flow"
 
 
+def formal_job(test):
+    return test[len(FORMAL_PREFIX):] if test.startswith(FORMAL_PREFIX) else None
+
+
+def make_target(test):
+    job = formal_job(test)
+    return f"formal-{job}" if job else test
+
+
+def formal_verdicts(tree, job):
+    """First word of the status file of every task of a formal job in the copy."""
+    verdicts = []
+    for status in sorted((Path(tree) / "build" / "formal" / job).glob("*/status")):
+        words = status.read_text(encoding="utf-8").split()
+        verdicts.append(words[0] if words else "NOSTATUS")
+    return verdicts
+
+
 def lint_design(tree, build, verilator="verilator", slang="slang"):
     """Check that one build of the copy still compiles. Warnings are allowed."""
     tree = Path(tree)
@@ -173,7 +196,8 @@ def child_environment():
 def run_test(tree, test, timeout, log_path):
     """Run one make target in the copy. Returns (exit code or None on timeout, seconds)."""
     tree = Path(tree)
-    command = ["make", "--no-print-directory", "-C", str(tree), test, f"BUILD={tree / 'build'}"]
+    command = ["make", "--no-print-directory", "-C", str(tree), make_target(test),
+               f"BUILD={tree / 'build'}"]
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(" ".join(command) + "\n")
@@ -198,7 +222,8 @@ def simulation_started(tree):
 
 def keep_logs(tree, dest):
     dest.mkdir(parents=True, exist_ok=True)
-    for log in sorted((Path(tree) / "build").glob("**/run.log")):
+    build = Path(tree) / "build"
+    for log in sorted([*build.glob("**/run.log"), *build.glob("formal/*/sby.log")]):
         name = "_".join(log.relative_to(Path(tree) / "build").parts)
         shutil.copyfile(log, dest / name)
 
@@ -234,6 +259,13 @@ def run_row(row, options):
                 outcome["result"] = "timeout"
             elif code == 0:
                 outcome["result"] = "survived"
+            elif formal_job(row["test"]):
+                verdicts = formal_verdicts(tree, formal_job(row["test"]))
+                if "FAIL" in verdicts:
+                    outcome["result"] = "killed"
+                else:
+                    outcome["result"] = "undecided"
+                    outcome["note"] = f"no counterexample, task results {' '.join(verdicts)}"
             elif simulation_started(tree):
                 outcome["result"] = "killed"
             else:
@@ -315,6 +347,7 @@ def summarize(rows, outcomes, waivers, dry_run):
             "no-build": "does not build, remove the row",
             "line-gone": "line is gone, remove the row",
             "timeout": "ran out of wall-clock time, not a kill",
+            "undecided": "the proof found no counterexample and did not pass, not a kill",
         }[result]
         print(f"{row['id']} {result}: {row['file']}:{row['line']} {row['operator']} "
               f"({row['test']}) {advice}. {outcome['note']}".rstrip())
