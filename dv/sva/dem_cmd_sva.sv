@@ -477,6 +477,22 @@ module dem_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_head_opcode != DEM_OP_REHASH |-> cmd_head_walk_seq == '0);
 
+`ifdef VERILATOR
+  // In Verilator the action block of a cover property never runs, so there
+  // the meeting counters are kept here from the same conditions.
+  always @(posedge clk) begin
+    if (rst_n && doorbell_full) begin
+      meet_doorbell_full_hits++;
+    end
+    if (rst_n && error_write && error_new) begin
+      meet_w1c_error_hits++;
+    end
+    if (rst_n && rd_head && cmd_cpl_pop) begin
+      meet_cpl_read_pop_hits++;
+    end
+  end
+`endif
+
   c_learn_read :
   cover property (@(posedge clk) disable iff (!rst_n) cmd_rd_en && rd_learn);
 

@@ -369,6 +369,32 @@ module dem_lrn_sva (
   ) |-> lrn_cam_valid == '0 && lrn_evtq_empty && lrn_evt_level == '0 && lrn_order_empty &&
       !lrn_ins_valid && !lrn_wait_done && !lrn_wait_release && !lrn_fetch);
 
+`ifdef VERILATOR
+  // In Verilator the action block of a cover property never runs, so there
+  // the meeting counters are kept here from the same conditions.
+  logic rst_n_before = 1'b0;
+  logic learning_busy_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && lrn_evtq_push && lrn_evtq_pop) begin
+      meet_evt_push_pop_hits++;
+    end
+    if (rst_n && rewrite_queued) begin
+      meet_profile_rewrite_pending_hits++;
+      meet_profile_rewrite_queued_hits++;
+    end
+    if (rst_n && rewrite_inflight) begin
+      meet_profile_rewrite_pending_hits++;
+      meet_profile_rewrite_inflight_hits++;
+    end
+    if (!rst_n && rst_n_before && learning_busy_before) begin
+      meet_reset_learning_hits++;
+    end
+    rst_n_before <= rst_n;
+    learning_busy_before <= learning_busy;
+  end
+`endif
+
   c_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) lrn_tap_o && lrn_bypass_o);
 
