@@ -33,6 +33,7 @@ package dem_env_pkg;
   localparam bit [11:0] REG_CPL_LOC = 12'h208;
   localparam bit [11:0] REG_CPL_MOVES = 12'h20C;
   localparam bit [11:0] REG_CPL_ACTION = 12'h210;
+  localparam bit [11:0] REG_CPL_WALK_SEQ = 12'h218;
   localparam bit [11:0] REG_CPL_POP = 12'h21C;
   localparam bit [11:0] REG_LRN_PROFILE = 12'h300;
   localparam bit [11:0] REG_EVT_INFO = 12'h400;
@@ -94,7 +95,7 @@ package dem_env_pkg;
     case (word)
       REG_ID, REG_BUILD, REG_GEOMETRY, REG_STATUS, REG_LEVELS, REG_CNT_LOOKUP, REG_CNT_HIT,
       REG_CNT_MISS, REG_CNT_REFUSED, REG_SEQ, REG_CPL_INFO, REG_CPL_SEQ, REG_CPL_LOC,
-      REG_CPL_MOVES:
+      REG_CPL_MOVES, REG_CPL_WALK_SEQ:
       return REG_RO;
       REG_IRQ_STATUS: return REG_W1C;
       REG_IRQ_ENABLE, REG_DESC_OP, REG_DESC_ARG, REG_DESC_POLY, REG_DESC_INIT, REG_DESC_XOROUT:
