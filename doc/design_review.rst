@@ -85,4 +85,15 @@ the top-level testbench, run by ``make test`` in both builds.
        whole-block layout of 40,000 cells.
      - The plan states the cell counts, and the layout is taken whole if
        the flow manages it, otherwise unit by unit.
-     - ``make pnr`` has not been run; see the known issues in the README
+     - ``make pnr``
+   * - DR9
+     - Medium
+     - With learning on, a learn insert committed in the cycles around the
+       start of a REHASH walk is placed over the candidate ways before or
+       after the start, whichever the update engine ran first. The start
+       took no sequence number, so the reference model could not tell which
+       and the insert's location went unchecked.
+     - The start and each resume of a walk take a sequence number, which
+       the REHASH completion reports in CPL_WALK_SEQ, and the model applies
+       the start at that number.
+     - ``learn_mig``

@@ -304,7 +304,8 @@ Software writes a descriptor into the staging registers and then writes
 the doorbell, which copies the descriptor into the 8-entry command queue.
 The staging registers keep their values, so a descriptor can be reused.
 Commands run one at a time in queue order, and each completion is pushed
-into the 8-entry completion queue before the next command starts, except
+into the 8-entry completion queue no later than the cycle in which the
+next command starts, except
 for REHASH (see below). Because the command unit answers BADCMD and BADARG
 itself, such a completion can overtake the immediate answer (BUSY or
 BADARG) of a REHASH just ahead of it; software should match completions to
@@ -465,7 +466,8 @@ Every completion carries the descriptor's software tag and opcode, its
 status and its sequence number. The location is given for OK of INSERT,
 DELETE and MODIFY, for EXISTS and for HIT: way, bucket and slot for a key
 in a way, or the stash flag and index for a key in the stash (also for
-STASHED). The action is given for HIT only. REHASH gives the move count.
+STASHED). The action is given for HIT only. REHASH gives the move count
+and, in CPL_WALK_SEQ, the number taken by the start or resume of the walk.
 Fields that do not apply read 0.
 
 Learning (flow build)
@@ -483,7 +485,11 @@ its result was at the select stage (also when that entry was released in
 the same cycle) or was taken by the miss one cycle ahead of it. The test
 for 16 entries in use is made one cycle later. The default action is read
 from the profile when the insert is issued, so rewriting LRN_ACTION while
-keys are pending changes the action they are learned with. A new key is queued for an INSERT with its profile's default
+keys are pending changes the action they are learned with. The cycle in
+which an insert is issued is not visible at the ports, so a key that is
+pending when its profile's LRN_ACTION is written is learned with either the
+old or the new action, and a key that becomes pending after the write is
+learned with the new one. A new key is queued for an INSERT with its profile's default
 action, which the update engine runs like any other INSERT and which
 takes a sequence number. Before the insert is issued, an entry of the
 16-entry event queue is reserved for its outcome. The key stays pending
@@ -819,5 +825,9 @@ Meeting requests
      - Both take effect
    * - An event push and an EVT_POP in the same cycle
      - Both take effect
+   * - A write of LRN_ACTION while a key of that profile is pending
+     - The key is learned with the old or the new action, and keys that become
+       pending later get the new one
    * - An IRQ_STATUS write of 1 to the error bit in the cycle a new error
+       sets it
      - The error bit stays set
