@@ -12,9 +12,11 @@ Assertions bound into the units check handshakes, queues and the table
 invariants in every run. The hash generator also has a testbench of its
 own, which is not covered here.
 
-Every test runs in both builds, in the simulator and in Verilator, on the
-fixed seeds listed in ``dv/tests/cases/seeds.txt``. A run is named
-``BUILD-TEST-SEED`` and started with ``make tb-sim-BUILD-TEST-SEED`` or
+Every test runs in both builds in the simulator, on the fixed seeds listed
+in ``dv/tests/cases/seeds.txt``. Verilator runs each test on its first seed,
+except ``occupancy_dr4``, ``rehash_fill85_dr3`` and ``rehash_fill90_dr3``,
+which run in the simulator only. A run is named ``BUILD-TEST-SEED`` and
+started with ``make tb-sim-BUILD-TEST-SEED`` or
 ``make tb-vlt-BUILD-TEST-SEED``.
 
 Stimulus
