@@ -309,8 +309,13 @@ next command starts, except
 for REHASH (see below). Because the command unit answers BADCMD and BADARG
 itself, such a completion can overtake the immediate answer (BUSY or
 BADARG) of a REHASH just ahead of it; software should match completions to
-commands by their software tag. A command starts only when a completion entry is
-free. Commands wait in the queue until the table is ready after reset.
+commands by their software tag. One completion entry is held for a REHASH
+from the cycle it starts until its completion is pushed, which for a walk is
+when the walk ends or pauses. A command starts only when an entry beyond the
+held one is free, so with a walk running and 7 completions unread the next
+command waits until software pops one, and the REHASH's own completion can
+become the eighth. Commands wait in the queue until the table is ready after
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +780,10 @@ performed in the same cycle.
 A doorbell to a full command queue answers SLVERR, queues nothing, counts
 in CNT_REFUSED and sets the error bit. The queue is full when it holds 8
 entries at the start of the cycle in which the doorbell is performed, even
-if a command leaves it in that cycle.
+if a command leaves it in that cycle. The cycle in which a command leaves
+the queue is not visible at the ports, so a doorbell sent while the queue may
+hold 8 entries can be accepted or refused, and software must read the
+response.
 
 Reset and initialisation
 ------------------------
