@@ -259,7 +259,12 @@ victim's key during a victim PROBE.
 
 Every operation the engine commits takes the next sequence number. The
 numbers let the testbench's reference model replay the exact order of
-commands and migration moves, which decides where keys land.
+commands and migration moves, which decides where keys land. The start and
+each resume of a REHASH walk take a number as well, in the cycle the
+REHASH is found to start or resume the walk, and the completion block keeps
+it for the REHASH completion. The model can therefore tell whether a learn
+insert or a command ran before the walk began, and so which candidate ways
+it was placed under.
 
 Migration
 ---------

@@ -406,7 +406,19 @@ earlier than the update slot that makes its change visible to lookups, so
 a lookup accepted after software has read a completion sees that
 command's effect. The SEQ register gives the last
 number taken, and a number is taken no later than the slot that makes its
-operation visible to lookups. The start of a REHASH walk takes no number.
+operation visible to lookups.
+
+The start of a REHASH walk, and each resume of a paused walk, also takes
+the next number. It is taken when the update engine accepts the REHASH,
+before the walk's first slot, so every move of that part of the walk has a
+higher number, and SEQ shows it as the last number taken. The REHASH
+completion that ends or pauses that part of the walk reports it in
+CPL_WALK_SEQ, which reads 0 for every other completion. A REHASH answered
+BUSY or BADARG takes no walk number. For example, a REHASH from=1 to=4
+accepted while SEQ reads 41 takes 42 for the start of its walk, its moves
+and the operations that run beside them take 43 onward, and its completion
+carries CPL_WALK_SEQ 42 and, in CPL_SEQ, the number it takes when the walk
+ends.
 
 Because the walk order is fixed, the table after any sequence number can be
 worked out by applying the completed commands and the moves in number

@@ -167,6 +167,10 @@ module dem_top (
   wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   wire [31:0] upd_cpl_moves;
+  // The command unit does not read the walk number yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Update engine: migration, learning and status
   wire upd_mig_start;
@@ -533,6 +537,7 @@ module dem_top (
       .upd_cpl_stash_index(upd_cpl_stash_index),
       .upd_cpl_action(upd_cpl_action),
       .upd_cpl_moves(upd_cpl_moves),
+      .upd_cpl_walk_seq(upd_cpl_walk_seq),
       .upd_mig_start(upd_mig_start),
       .upd_mig_resume(upd_mig_resume),
       .mig_move_valid(mig_move_valid),

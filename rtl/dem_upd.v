@@ -83,6 +83,7 @@ module dem_upd (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     upd_mig_start,
     upd_mig_resume,
     mig_move_valid,
@@ -202,6 +203,7 @@ module dem_upd (
   output wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   output wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   output wire [31:0] upd_cpl_moves;
+  output wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   // migration engine
   output wire upd_mig_start;
   output wire upd_mig_resume;
@@ -741,6 +743,7 @@ module dem_upd (
       .upd_cpl_stash_index(upd_cpl_stash_index),
       .upd_cpl_action(upd_cpl_action),
       .upd_cpl_moves(upd_cpl_moves),
+      .upd_cpl_walk_seq(upd_cpl_walk_seq),
       .upd_lrn_done(upd_lrn_done),
       .upd_lrn_release(upd_lrn_release),
       .upd_move_done(upd_move_done),

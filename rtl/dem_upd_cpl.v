@@ -42,6 +42,7 @@ module dem_upd_cpl (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     upd_lrn_done,
     upd_lrn_release,
     upd_move_done,
@@ -102,6 +103,7 @@ module dem_upd_cpl (
   output reg [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   output reg [DEM_ACTION_BITS-1:0] upd_cpl_action;
   output reg [31:0] upd_cpl_moves;
+  output reg [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   output reg upd_lrn_done;
   output wire upd_lrn_release;
   output reg upd_move_done;
@@ -118,6 +120,8 @@ module dem_upd_cpl (
   reg [DEM_STASH_BITS-1:0] upd_res_stash_index;
   reg upd_release_write;
   wire upd_fin_cpl;
+  wire upd_walk_take;
+  reg [DEM_SEQ_BITS-1:0] upd_walk_seq;
 
   // Result of the WRITE, reported once it has passed _d. It is taken in every
   // decide cycle, so that its load does not wait for the decision.
@@ -139,8 +143,12 @@ module dem_upd_cpl (
     end
   end
 
-  // Completion fields, shared by commands and learn inserts
-  assign upd_fin_cpl = upd_fin && (upd_fin_end || !upd_op_move);
+  // Completion fields, shared by commands and learn inserts. The start or
+  // resume of a walk takes a number of its own, in the cycle the REHASH is
+  // found to start or resume it, and the completion that ends or pauses that
+  // part of the walk reports it.
+  assign upd_fin_cpl   = upd_fin && (upd_fin_end || !upd_op_move);
+  assign upd_walk_take = upd_role_start || upd_role_resume;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,8 +165,10 @@ module dem_upd_cpl (
       upd_cpl_stash_index <= {DEM_STASH_BITS{1'b0}};
       upd_cpl_action <= {DEM_ACTION_BITS{1'b0}};
       upd_cpl_moves <= 32'd0;
+      upd_cpl_walk_seq <= {DEM_SEQ_BITS{1'b0}};
       upd_move_result <= DEM_MOVE_EMPTY;
       upd_seq <= {DEM_SEQ_BITS{1'b0}};
+      upd_walk_seq <= {DEM_SEQ_BITS{1'b0}};
     end else begin
       upd_cpl_valid <= upd_fin && (upd_fin_end || (!upd_op_learn && !upd_op_move));
       upd_lrn_done  <= upd_fin && !upd_fin_end && upd_op_learn;
@@ -188,15 +198,19 @@ module dem_upd_cpl (
           upd_cpl_stash_index <= {DEM_STASH_BITS{1'b0}};
         end
         upd_cpl_action <= upd_fin_action ? key_action_s : {DEM_ACTION_BITS{1'b0}};
-        upd_cpl_moves  <= upd_fin_end ? upd_end_moves : 32'd0;
+        upd_cpl_moves <= upd_fin_end ? upd_end_moves : 32'd0;
+        upd_cpl_walk_seq <= upd_fin_end ? upd_walk_seq : {DEM_SEQ_BITS{1'b0}};
       end
 
       if (upd_fin && !upd_fin_end && upd_op_move) begin
         upd_move_result <= upd_fin_move_result;
       end
 
-      if (upd_fin && upd_fin_commit) begin
+      if ((upd_fin && upd_fin_commit) || upd_walk_take) begin
         upd_seq <= upd_seq + 1'b1;
+      end
+      if (upd_walk_take) begin
+        upd_walk_seq <= upd_seq + 1'b1;
       end
     end
   end

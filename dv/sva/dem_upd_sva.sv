@@ -60,6 +60,7 @@ module dem_upd_sva (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     upd_mig_start,
     upd_mig_resume,
     mig_move_valid,
@@ -148,6 +149,7 @@ module dem_upd_sva (
   input logic [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   input logic [DEM_ACTION_BITS-1:0] upd_cpl_action;
   input logic [31:0] upd_cpl_moves;
+  input logic [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   input logic upd_mig_start;
   input logic upd_mig_resume;
   input logic mig_move_valid;
@@ -230,6 +232,8 @@ module dem_upd_sva (
   logic learn_owed;
   logic release_owed;
   logic cpl_no_location;
+  logic walk_numbered;
+  logic [DEM_SEQ_BITS-1:0] walk_number;
 
   assign table_ready = bkt_init_done && hash_ready;
   assign slot_taken = table_ready_past && !upd_lkp_ready;
@@ -241,7 +245,7 @@ module dem_upd_sva (
   assign learn_accept = lrn_ins_valid && upd_ins_ready;
   assign cmd_numbered = (upd_cpl_status != DEM_ST_BADARG) && (upd_cpl_status != DEM_ST_BADCMD);
   assign commit = (upd_cpl_valid && cmd_numbered) || upd_lrn_done ||
-      (upd_move_done && (upd_move_result == DEM_MOVE_DONE));
+      (upd_move_done && (upd_move_result == DEM_MOVE_DONE)) || upd_mig_start;
   assign cpl_no_location = (upd_cpl_status == DEM_ST_NOTFOUND) ||
       (upd_cpl_status == DEM_ST_MISS) || (upd_cpl_status == DEM_ST_FULL) ||
       (upd_cpl_status == DEM_ST_BUSY) || (upd_cpl_status == DEM_ST_STASHFULL) ||
@@ -377,6 +381,33 @@ module dem_upd_sva (
   a_seq_unnumbered :
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_cpl_valid && !cmd_numbered |-> upd_cpl_seq == '0);
+
+  // Walk numbers: each start or resume takes one before the walk's first
+  // SCAN, and only the REHASH completion that ends or pauses that part of
+  // the walk reports it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_numbered <= 1'b0;
+      walk_number   <= '0;
+    end else if (upd_mig_start) begin
+      walk_numbered <= 1'b1;
+      walk_number   <= upd_seq;
+    end else if (upd_cpl_valid && upd_cpl_rehash) begin
+      walk_numbered <= 1'b0;
+    end
+  end
+
+  a_walk_seq_before_scan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_slot_kind == DEM_KIND_SCAN |-> walk_numbered);
+
+  a_walk_seq_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    upd_cpl_valid && upd_cpl_rehash |-> walk_numbered && upd_cpl_walk_seq == walk_number);
+
+  a_walk_seq_zero_otherwise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (upd_cpl_valid && !upd_cpl_rehash) || upd_lrn_done |-> upd_cpl_walk_seq == '0);
 
   // Source handshakes: a source holds its request until it is taken
   a_cmd_held :
@@ -573,6 +604,7 @@ bind dem_upd dem_upd_sva u_upd_sva (
     .upd_cpl_stash_index(upd_cpl_stash_index),
     .upd_cpl_action(upd_cpl_action),
     .upd_cpl_moves(upd_cpl_moves),
+    .upd_cpl_walk_seq(upd_cpl_walk_seq),
     .upd_mig_start(upd_mig_start),
     .upd_mig_resume(upd_mig_resume),
     .mig_move_valid(mig_move_valid),
