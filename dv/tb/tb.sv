@@ -106,6 +106,40 @@ module tb;
     test.env = env;
     test.seed = seed;
     test.run_test();
+    check_meeting(name);
     $finish;
+  end
+
+  // A meeting test passes only if its checker saw the meeting at least once
+  function automatic void check_meeting(string name);
+    longint unsigned hits;
+    case (name)
+      "meet_doorbell_full": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_doorbell_full_hits);
+      "meet_w1c_error": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_w1c_error_hits);
+      "meet_cpl_read_pop": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_cpl_read_pop_hits);
+      "meet_evt_push_pop", "meet_profile_rewrite", "meet_reset_learning": begin
+        if (DEM_LEARN == 0) return;
+        hits = g_learn_meetings.hits(name);
+      end
+      default: return;
+    endcase
+    $display("tb: %s: the checker counted %0d meetings", name, hits);
+    if (hits == 0) $error("TEST %s FAILED: its checker never saw the meeting", name);
+  endfunction
+
+  // The learn unit and its checker exist in the flow build only
+  if (DEM_LEARN != 0) begin : g_learn_meetings
+    function automatic longint unsigned hits(string name);
+      case (name)
+        "meet_evt_push_pop": return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_evt_push_pop_hits);
+        "meet_profile_rewrite":
+        return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_profile_rewrite_pending_hits);
+        default: return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_reset_learning_hits);
+      endcase
+    endfunction
+  end else begin : g_learn_meetings
+    function automatic longint unsigned hits(string name);
+      return 0;
+    endfunction
   end
 endmodule
