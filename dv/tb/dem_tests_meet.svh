@@ -568,8 +568,10 @@
                  write_edge, resp);
         dem_log::check(resp == AXI_OKAY, $sformatf("%s: LRN_ACTION write answered %0d", name,
             resp));
-        env.sb.profile_written(profile, 1'b1, new_action);
-        env.sw.set_profile(profile, 1'b1, new_action);
+
+        // The same value again through the software layer, which keeps its
+        // copy of the profile and tells the scoreboard
+        env.sw.write_ok(REG_LRN_PROFILE + 12'(16 * profile + 4), 32'(new_action));
         env.evt_poller.enabled = 1'b1;
         env.poller.enabled = 1'b1;
 
