@@ -949,6 +949,7 @@ package dem_env_pkg;
       order.push_back(REG_CPL_SEQ);
       order.push_back(REG_CPL_LOC);
       if (read_all || cpl.opcode == DEM_OP_REHASH) order.push_back(REG_CPL_MOVES);
+      if (read_all || cpl.opcode == DEM_OP_REHASH) order.push_back(REG_CPL_WALK_SEQ);
       if (read_all || cpl.status == DEM_ST_HIT) begin
         for (int n = 0; n < DEM_ACTION_WORDS; n++) order.push_back(REG_CPL_ACTION + 12'(4 * n));
       end
@@ -971,6 +972,10 @@ package dem_env_pkg;
             cpl.stash = value[31];
           end
           REG_CPL_MOVES: cpl.moves = value;
+          REG_CPL_WALK_SEQ: begin
+            dem_log::check((value & CPL_SEQ_UNUSED) == 0, $sformatf("CPL_WALK_SEQ reads %h", value));
+            cpl.walk_seq = value[15:0];
+          end
           default: begin
             for (int n = 0; n < DEM_ACTION_WORDS; n++) begin
               if (order[pick] == REG_CPL_ACTION + 12'(4 * n)) begin

@@ -35,6 +35,7 @@ class dem_model;
   local int walk_bucket;
   local int unsigned walk_moves;
   local bit [15:0] walk_tag;
+  local bit [15:0] walk_seq;
 
   // Operations applied since reset, whose low 16 bits are the sequence number
   local longint unsigned applied_count;
@@ -63,6 +64,7 @@ class dem_model;
     walk_bucket = 0;
     walk_moves = 0;
     walk_tag = '0;
+    walk_seq = '0;
     applied_count = 0;
   endfunction
 
@@ -197,6 +199,11 @@ class dem_model;
 
   function int unsigned walk_move_count();
     return walk_moves;
+  endfunction
+
+  // Number taken by the latest walk start or resume
+  function bit [15:0] walk_start_seq();
+    return walk_seq;
   endfunction
 
   function bit is_probed(int way);
@@ -556,7 +563,8 @@ class dem_model;
     return DEM_ST_OK;
   endfunction
 
-  // A REHASH that would start or resume a walk now, with no completion yet
+  // A REHASH that would start or resume a walk now. The start takes a number
+  // but posts no completion until the walk ends or pauses.
   function bit starts_walk(dem_cmd_t c);
     if (c.opcode != DEM_OP_REHASH || refused(c)) return 1'b0;
     if (mig_state == DEM_MIG_IDLE) return 1'b1;
@@ -625,8 +633,10 @@ class dem_model;
         walk_bucket = 0;
         walk_moves = 0;
       end
+      take_seq();
       mig_state = DEM_MIG_RUNNING;
       walk_tag = c.tag;
+      walk_seq = 16'(applied_count);
       return 1'b0;
     end
 
@@ -768,6 +778,7 @@ class dem_model;
     end
     take_seq();
     cpl.seq = 16'(applied_count);
+    cpl.walk_seq = walk_seq;
     cpl.moves = walk_moves;
     return cpl;
   endfunction

@@ -35,6 +35,7 @@ module dem_model_selftest;
   function automatic dem_cpl_t run(dem_cmd_t c);
     dem_cpl_t cpl;
     if (!model.execute(c, cpl)) fail($sformatf("opcode %0d gave no completion", c.opcode));
+    if (cpl.walk_seq != 0) fail($sformatf("opcode %0d gave walk start %0d", c.opcode, cpl.walk_seq));
     return cpl;
   endfunction
 
@@ -230,6 +231,7 @@ module dem_model_selftest;
     dem_cpl_t cpl;
     int unsigned from_entries;
     int unsigned moves;
+    int unsigned start_seq;
     int spare;
     int from;
 
@@ -257,7 +259,11 @@ module dem_model_selftest;
     c = command(DEM_OP_REHASH, '0, '0);
     c.way = 3'(from);
     c.to = 3'(spare);
+    start_seq = model.seq() + 1;
     if (model.execute(c, cpl)) fail("REHASH did not start a walk");
+    if (model.seq() != start_seq || model.walk_start_seq() != 16'(start_seq)) begin
+      fail($sformatf("walk start took number %0d, expected %0d", model.seq(), start_seq));
+    end
 
     // A second REHASH during the walk
     cpl = run(c);
@@ -277,7 +283,14 @@ module dem_model_selftest;
                      moves, from_entries));
     end
     if (model.spare_way() != from || !model.is_active(spare)) fail("roles not swapped");
-    if (cpl.seq != 16'(model.seq())) fail("REHASH completion seq");
+    if (cpl.seq != 16'(model.seq()) || cpl.seq != 16'(start_seq + 2 + moves + 1)) begin
+      fail($sformatf("REHASH completion seq %0d after a start numbered %0d and %0d moves", cpl.seq,
+                     start_seq, moves));
+    end
+    if (cpl.walk_seq != 16'(start_seq)) begin
+      fail($sformatf("REHASH completion gives walk start %0d, expected %0d", cpl.walk_seq,
+                     start_seq));
+    end
     foreach (shadow[k]) begin
       if (model.lookup(k).action != shadow[k] || !model.lookup(k).hit) begin
         fail("key lost or changed by the walk");
@@ -287,6 +300,81 @@ module dem_model_selftest;
     faults += model.check_invariants();
     $display("dem_model_selftest: %0d of %0d keys moved from way %0d into way %0d", moves,
              shadow.num(), from, spare);
+  endtask
+
+  // The scoreboard places a walk start by its number against a learn insert
+  // numbered just before or just after it. A second model plays the block and
+  // produces the reports; a wrong walk start number in the completion must be
+  // caught.
+
+  function automatic int walk_start_case(bit learn_first, bit corrupt);
+    dem_model block;
+    dem_model reference;
+    dem_scoreboard board;
+    dem_key_t key;
+    dem_key_t learned;
+    dem_cmd_t c;
+    dem_cmd_t rehash;
+    dem_cpl_t cpl;
+    dem_res_t miss;
+    dem_evt_t evt;
+    longint cycle;
+
+    block = new();
+    reference = new();
+    board = new(reference);
+    board.expect_errors = corrupt;
+    cycle = 100;
+
+    // A few keys, one command at a time
+    for (int i = 0; i < 3 * DEM_SLOTS; i++) begin
+      c = command(DEM_OP_INSERT, random_key(), random_action());
+      c.tag = 16'(i + 1);
+      void'(block.execute(c, cpl));
+      board.doorbell(c, cycle++);
+      board.completion(cpl, cycle++);
+    end
+
+    // A miss under an enabled profile, so the key may be learned
+    learned = random_key();
+    board.profile_enabling(2);
+    board.profile_written(2, 1'b1, '0);
+    miss = '{default: '0};
+    miss.tag = 16'h2000;
+    board.lookup_accepted(learned, miss.tag, cycle);
+    cycle += longint'(DEM_RESULT_DELAY);
+    board.lookup_result(miss, cycle++);
+
+    // The block's order: learn insert and walk start, then the moves and the end
+    rehash = command(DEM_OP_REHASH, '0, '0);
+    rehash.tag = 16'h0100;
+    rehash.way = 3'(0);
+    rehash.to = 3'(block.spare_way());
+    if (learn_first) evt = block.learn(learned, 2, '0);
+    void'(block.execute(rehash, cpl));
+    if (!learn_first) evt = block.learn(learned, 2, '0);
+    while (block.replay_move());
+    cpl = block.end_walk();
+    if (corrupt) cpl.walk_seq++;
+
+    // Reports as the pollers would read them
+    board.doorbell(rehash, cycle++);
+    board.event_read(evt, cycle++);
+    board.completion(cpl, cycle++);
+    board.events_empty(cycle++);
+    if (learn_first && board.learns_before_walk_start != 1) fail("learn before the walk start not seen");
+    if (!learn_first && board.learns_after_walk_start != 1) fail("learn after the walk start not seen");
+    if (board.walk_starts != 1 || board.moves_replayed != cpl.moves) begin
+      fail($sformatf("scoreboard saw %0d walk starts and %0d of %0d moves", board.walk_starts,
+                     board.moves_replayed, cpl.moves));
+    end
+    return int'(board.errors);
+  endfunction
+
+  task automatic check_walk_start_order();
+    if (walk_start_case(1'b1, 1'b0) != 0) fail("learn numbered before a walk start misplaced");
+    if (walk_start_case(1'b0, 1'b0) != 0) fail("learn numbered after a walk start misplaced");
+    if (walk_start_case(1'b0, 1'b1) == 0) fail("wrong walk start number not caught");
   endtask
 
   // Fill with random distinct keys up to the first FULL
@@ -336,6 +424,7 @@ module dem_model_selftest;
     model.reset();
     check_commands(4000);
     check_migration(3 * DEM_BUCKETS * DEM_SLOTS);
+    check_walk_start_order();
     if ($test$plusargs("occupancy")) measure_occupancy();
 
     if (faults != 0) $error("dem_model_selftest: %0d faults", faults);

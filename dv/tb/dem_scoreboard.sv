@@ -8,8 +8,13 @@ class dem_scoreboard;
   int unsigned lookups_checked;
   int unsigned moves_replayed;
   int unsigned lookups_dropped;
-  int unsigned learns_at_walk_start;
+  int unsigned walk_starts;
+  int unsigned learns_before_walk_start;
+  int unsigned learns_after_walk_start;
   int unsigned errors;
+
+  // Self-tests that feed a wrong report set this, so the error is counted but not raised
+  bit expect_errors;
 
   // Learn profiles as software last wrote them. An enable bit is set here
   // before its write is issued and cleared only once the write is answered,
@@ -53,8 +58,9 @@ class dem_scoreboard;
   local dem_action_t action_choices[DEM_PROFILES][$];
   local dem_action_t open_actions[dem_key_t][$];
 
-  // A walk started or resumed and has made no move yet
-  local bit walk_start_open;
+  // Numbers of the latest walk start and the latest learn insert
+  local longint walk_start_number;
+  local longint learn_number;
 
   // Lookups accepted with no result yet, and results whose window is still open
   local dem_lookup_t in_flight[$];
@@ -73,8 +79,11 @@ class dem_scoreboard;
     lookups_checked = 0;
     moves_replayed = 0;
     lookups_dropped = 0;
-    learns_at_walk_start = 0;
+    walk_starts = 0;
+    learns_before_walk_start = 0;
+    learns_after_walk_start = 0;
     errors = 0;
+    expect_errors = 1'b0;
     resolved_since_prune = 0;
     clear();
   endfunction
@@ -95,7 +104,8 @@ class dem_scoreboard;
     event_top = 0;
     event_empty_cycle = -1;
     covered_cycle = -1;
-    walk_start_open = 1'b0;
+    walk_start_number = -1;
+    learn_number = -1;
     completion_cycle = -1;
     count_before_cycle = 0;
     profile_enabled = '0;
@@ -294,8 +304,8 @@ class dem_scoreboard;
     $display("dem_scoreboard: %0d moves replayed, %0d lookups dropped at reset", moves_replayed,
              lookups_dropped);
     if (learning_armed || events_checked > 0) begin
-      $display("dem_scoreboard: %0d learn events checked, %0d of them at a walk start",
-               events_checked, learns_at_walk_start);
+      $display("dem_scoreboard: %0d learn events checked, %0d numbered just before a walk start and %0d just after",
+               events_checked, learns_before_walk_start, learns_after_walk_start);
     end
   endfunction
 
@@ -303,6 +313,9 @@ class dem_scoreboard;
 
   // Reports are applied strictly in sequence-number order. The next number N
   // is taken by the head completion or the head event if either carries it.
+  // With a REHASH that starts or resumes a walk at the head of the queue, N is
+  // its start as soon as no event can hold N; the walk's completion later
+  // gives that number back.
   // Otherwise N is a migration move only when nothing else can hold it:
   //   - no completion, because one numbered above N has been read (completions
   //     leave in number order);
@@ -318,7 +331,6 @@ class dem_scoreboard;
     bit completion_ready;
     bit walk_end;
     forever begin
-      start_walks();
       next = longint'(model.applied()) + 1;
 
       // Head completion: the walk's own, or the oldest command's
@@ -339,11 +351,16 @@ class dem_scoreboard;
         continue;
       end
 
+      if (walk_start_due()) begin
+        if (!events_passed(next)) break;
+        start_walk();
+        continue;
+      end
+
       if (!completions_passed(next) || !events_passed(next)) break;
       if (model.walk_running() && !model.walk_blocked()) begin
         void'(model.replay_move());
         moves_replayed++;
-        walk_start_open = 1'b0;
         continue;
       end
       error($sformatf("number %0d was taken by no completion, event or possible move",
@@ -354,19 +371,23 @@ class dem_scoreboard;
     try_resolve();
   endfunction
 
-  // A REHASH that starts or resumes a walk has no number, so its order
-  // against a learn insert between the command ahead of it and the walk's
-  // first move cannot be seen. The model starts the walk as soon as every
-  // command ahead has run, and tests keep learning quiet around a walk start.
-  local function void start_walks();
+  // Every command ahead of the REHASH has run, and it would start or resume a walk
+  local function bit walk_start_due();
+    return commands.size() > 0 && model.starts_walk(commands[0]);
+  endfunction
+
+  local function void start_walk();
     dem_cpl_t unused;
-    while (commands.size() > 0 && !model.walk_running() && model.starts_walk(commands[0])) begin
-      resolve_before(command_cycles[0]);
-      void'(model.execute(commands[0], unused));
-      void'(commands.pop_front());
-      void'(command_cycles.pop_front());
-      walk_start_open = 1'b1;
+    if (learn_number == longint'(model.applied())) learns_before_walk_start++;
+    resolve_before(command_cycles[0]);
+    if (model.execute(commands[0], unused)) begin
+      error($sformatf("REHASH gave a completion where it should start a walk: %s",
+                      cmd_text(commands[0])));
     end
+    void'(commands.pop_front());
+    void'(command_cycles.pop_front());
+    walk_start_number = longint'(model.applied());
+    walk_starts++;
   endfunction
 
   // A REHASH behind a running walk can only answer BUSY, so OK or STASHFULL is the walk
@@ -418,7 +439,6 @@ class dem_scoreboard;
                         model.migration_from()));
       end
       expected = model.end_walk();
-      walk_start_open = 1'b0;
     end else begin
       // The command unit's own BADCMD or BADARG can overtake the answer of a
       // REHASH just ahead of it
@@ -458,10 +478,13 @@ class dem_scoreboard;
                       evt_text(got)));
     end
     note = "";
-    if (walk_start_open) begin
-      learns_at_walk_start++;
-      note = " (the learn insert came between a walk start and its first move)";
+    if (walk_start_number == longint'(model.applied())) begin
+      learns_after_walk_start++;
+      note = " (the learn insert was numbered just after a walk start)";
+    end else if (walk_start_due()) begin
+      note = " (the learn insert was numbered ahead of a walk start)";
     end
+    learn_number = longint'(model.applied()) + 1;
     if (action_choices[got.profile].size() > 0) begin
       expected = model.learn(got.key, int'(got.profile), action_choices[got.profile][0]);
       if (expected.status == DEM_ST_OK || expected.status == DEM_ST_STASHED) begin
@@ -551,7 +574,8 @@ class dem_scoreboard;
 
   local function void error(string message);
     errors++;
-    $error("dem_scoreboard: %s", message);
+    if (expect_errors) $display("dem_scoreboard: expected error: %s", message);
+    else $error("dem_scoreboard: %s", message);
   endfunction
 
   local function bit same_result(dem_res_t a, dem_res_t b);
@@ -565,7 +589,8 @@ class dem_scoreboard;
         got.status != expected.status || got.seq != expected.seq || got.way != expected.way ||
         got.bucket != expected.bucket || got.slot != expected.slot ||
         got.stash != expected.stash || got.stash_index != expected.stash_index ||
-        got.action != expected.action || got.moves != expected.moves) begin
+        got.action != expected.action || got.moves != expected.moves ||
+        got.walk_seq != expected.walk_seq) begin
       error($sformatf("completion mismatch\n  got      %s\n  expected %s", cpl_text(got),
                       cpl_text(expected)));
     end
@@ -573,9 +598,9 @@ class dem_scoreboard;
 
   static function string cpl_text(dem_cpl_t c);
     return $sformatf(
-        "tag %h op %0d status %0d seq %0d way %0d bucket %h slot %0d stash %0d/%0d action %h moves %0d",
+        "tag %h op %0d status %0d seq %0d way %0d bucket %h slot %0d stash %0d/%0d action %h moves %0d walk %0d",
         c.tag, c.opcode, c.status, c.seq, c.way, c.bucket, c.slot, c.stash, c.stash_index,
-        c.action, c.moves);
+        c.action, c.moves, c.walk_seq);
   endfunction
 
   static function string evt_text(dem_evt_t e);

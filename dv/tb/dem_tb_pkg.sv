@@ -35,6 +35,7 @@ package dem_tb_pkg;
     bit [4:0] stash_index;
     bit [DEM_ACTION_BITS-1:0] action;
     bit [31:0] moves;
+    bit [15:0] walk_seq;
   } dem_cpl_t;
 
   // Learn event as read from the EVT registers
