@@ -630,22 +630,26 @@
     endtask
   endclass
 
-  // DR7: learning under several profiles during a walk, with random commands
-  // and lookups; the scoreboard places every report by its number
+  // DR7: learning under several profiles before, across and after a series of
+  // walks, with random commands and lookups; the scoreboard places every
+  // report by its number and checks every location. Before each walk starts,
+  // commands pause, a few new keys miss, and the REHASH is rung a swept number
+  // of cycles after them, so learn inserts land in the cycles around the walk
+  // start and are numbered on both sides of it.
   class dem_test_learn_mig extends dem_learn_test;
     bit feeding;
 
     function new();
       super.new("learn_mig");
-      max_cycles = 3_000_000;
+      max_cycles = 4_000_000;
     endfunction
 
     // New absent keys keep the misses coming, and learned keys join the commands
-    task feed(dem_cmd_gen gen);
+    task feed(dem_cmd_gen gen, int unsigned period);
       int unsigned taken;
       taken = 0;
       while (feeding) begin
-        env.wait_cycles(40);
+        env.wait_cycles(period);
         env.pool.absent.push_back(env.rng.key());
         if (env.pool.absent.size() > 96) void'(env.pool.absent.pop_front());
         while (taken < env.evt_poller.received.size()) begin
@@ -664,10 +668,17 @@
       bit [31:0] value;
       bit ok;
       int unsigned fill;
+      int unsigned walks;
+      int unsigned step;
       int unsigned moves_before;
-      longint unsigned events_before;
+      int unsigned events_before;
+      int unsigned walk_events;
+      int spare;
+      int from;
 
-      fill = arg("FILL", 3000);
+      fill = arg("FILL", 1500);
+      walks = arg("WALKS", 3);
+      step = arg("STEP", 3);
       gen = new(env.rng.split(21), env.pool);
       gen.fresh_percent = 30;
       env.axi.set_pace(1, 80);
@@ -682,52 +693,81 @@
         env.sw.submit(c, resp);
       end
       env.drain();
-      c = make_loadpoly(DEM_WAYS - 1, 32, 32'h741B_8CD7, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1'b1);
-      expect_status(c, DEM_ST_OK, cpl);
 
-      // The walk start has no number, so learning is turned on once it runs
-      rehash = make_rehash(0, DEM_WAYS - 1);
-      rehash.tag = env.sw.new_tag();
-      env.poller.want(rehash.tag);
-      env.sw.submit_as(rehash, resp);
-      dem_log::check(resp == AXI_OKAY, "learn_mig: REHASH doorbell refused");
-      do begin
-        read_reg(REG_STATUS, value);
-      end while (value[9:8] != DEM_MIG_RUNNING);
-      moves_before = env.sb.moves_replayed;
+      // Learning runs from here on, before and through every walk
       enable_profile(2);
       enable_profile(7);
       enable_profile(11);
-
       feeding = 1'b1;
-      traffic_gap = 120;
       fork
-        feed(gen);
-        traffic(gen, 64'hFFFF_FFFF_FFFF);
+        feed(gen, arg("FEED", 200));
       join_none
-      env.poller.wait_tag(rehash.tag, cpl, ok);
-      events_before = env.evt_poller.count;
-      dem_log::check(ok && cpl.status == DEM_ST_OK, "learn_mig: REHASH did not finish with OK");
+      c = make_loadpoly(DEM_WAYS - 1, 32, 32'h741B_8CD7, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 1'b1);
+      expect_status(c, DEM_ST_OK, cpl);
+      env.wait_cycles(2000);
 
-      // Learning and commands under the new roles
+      traffic_gap = 120;
+      walk_events = 0;
+      spare = DEM_WAYS - 1;
+      for (int walk = 0; walk < int'(walks); walk++) begin
+        from = (spare + 1) % DEM_WAYS;
+
+        // Commands pause, new keys miss, and the REHASH follows them
+        stop_traffic();
+        env.drain();
+        rehash = make_rehash(from, spare);
+        rehash.tag = env.sw.new_tag();
+        env.poller.want(rehash.tag);
+        env.sw.stage(rehash, ok);
+        env.axi.set_pace(0, 100);
+        for (int i = 0; i < 3; i++) env.lkp_drv.add_script(fresh_key(), 4'(i == 1 ? 7 : 2));
+        env.lkp_drv.wait_script();
+        env.wait_cycles(walk * step);
+        env.sw.submit_as(rehash, resp);
+        dem_log::check(resp == AXI_OKAY, "learn_mig: REHASH doorbell refused");
+        env.axi.set_pace(1, 80);
+        moves_before = env.sb.moves_replayed;
+        events_before = env.evt_poller.count;
+
+        // Commands and learning across the walk
+        fork
+          traffic(gen, 64'hFFFF_FFFF_FFFF);
+        join_none
+        env.poller.wait_tag(rehash.tag, cpl, ok);
+        dem_log::check(ok && cpl.status == DEM_ST_OK, $sformatf(
+            "learn_mig: REHASH %0d to %0d did not finish with OK", from, spare));
+        env.drain();
+        env.settle(1'b0);
+        $display("learn_mig: REHASH %0d to %0d rung %0d cycles after the misses: %s with %0d moves (%0d replayed), %0d events in the walk",
+            from, spare, walk * step, status_name(cpl.status), cpl.moves,
+            env.sb.moves_replayed - moves_before, env.evt_poller.count - events_before);
+        dem_log::check(cpl.moves > 0 && env.sb.moves_replayed - moves_before == cpl.moves,
+            "learn_mig: moves replayed differ from the REHASH count");
+        walk_events += env.evt_poller.count - events_before;
+        read_reg(REG_STATUS, value);
+        dem_log::check(int'(value[6:4]) == from && value[9:8] == DEM_MIG_IDLE,
+            $sformatf("learn_mig: STATUS reads %h after the walk", value));
+        spare = from;
+      end
+
+      // Learning and commands under the last roles
       env.wait_cycles(3000);
       feeding = 1'b0;
       stop_traffic();
       env.drain();
       env.settle(1'b0);
-      $display("learn_mig: REHASH %s with %0d moves (%0d replayed), %0d commands, %0d events in the walk and %0d after",
-          status_name(cpl.status), cpl.moves, env.sb.moves_replayed - moves_before, traffic_sent,
-          events_before, env.evt_poller.count - events_before);
+      $display("learn_mig: %0d walks, %0d commands, %0d events (%0d during walks)", walks,
+          env.sw.doorbells, env.evt_poller.count, walk_events);
       $display("learn_mig: events OK %0d, EXISTS %0d, STASHED %0d, FULL %0d; %0d lookups",
           env.evt_poller.status_count[DEM_ST_OK], env.evt_poller.status_count[DEM_ST_EXISTS],
           env.evt_poller.status_count[DEM_ST_STASHED], env.evt_poller.status_count[DEM_ST_FULL],
           env.lkp_mon.results);
-      dem_log::check(cpl.moves > 0 && env.sb.moves_replayed - moves_before == cpl.moves,
-          "learn_mig: moves replayed differ from the REHASH count");
-      dem_log::check(events_before >= 20, "learn_mig: fewer than 20 learns during the walk");
-      read_reg(REG_STATUS, value);
-      dem_log::check(value[6:4] == 0 && value[9:8] == DEM_MIG_IDLE,
-          $sformatf("learn_mig: STATUS reads %h after the walk", value));
+      $display("learn_mig: %0d walk starts, learn inserts numbered just before %0d and just after %0d",
+          env.sb.walk_starts, env.sb.learns_before_walk_start, env.sb.learns_after_walk_start);
+      dem_log::check(walk_events >= 20 * walks, "learn_mig: fewer than 20 learns per walk");
+      dem_log::check(env.sb.walk_starts == walks, "learn_mig: walk starts differ from the REHASH count");
+      dem_log::check(env.sb.learns_before_walk_start > 0 && env.sb.learns_after_walk_start > 0,
+          "learn_mig: no learn insert was numbered next to a walk start on one side");
     endtask
   endclass
 
