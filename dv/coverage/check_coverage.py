@@ -91,6 +91,9 @@ def read_data(paths, rtl_dir):
                     if not group or start < 0 or "bin" not in fields:
                         raise CoverageError(f"{where}: cover point bin without group or name")
                     point = hier[start + len(group) + 1:].split(".", 1)[0]
+                    # Ignored and illegal bins need no hit
+                    if fields.get("bin_type", "") in ("ignore", "illegal"):
+                        continue
                     bins[(group, point, fields["bin"])] += count
                     continue
                 if kind not in ("line", "branch", "toggle", "expr", "user"):
