@@ -2805,6 +2805,7 @@ package dem_env_pkg;
   // Migration and learning tests
   `include "dem_tests_mig.svh"
   `include "dem_tests_learn.svh"
+  `include "dem_tests_cov.svh"
 
   function automatic dem_test make_test(string name);
     dem_test_smoke smoke;
@@ -2857,6 +2858,7 @@ package dem_env_pkg;
         dem_test other;
         other = make_mig_test(name);
         if (other == null) other = make_learn_test(name);
+        if (other == null) other = make_cov_test(name);
         return other;
       end
     endcase
