@@ -60,7 +60,7 @@
           event_level(level);
           drop_counts(cam, evt_drop);
           dem_log::check(level == DEM_EVTQ_DEPTH && evt_drop > 0,
-              $sformatf("%s: event queue at %0d with %0d drops before the reset", name, level,
+              $sformatf("%s: event queue at %0d with %0d drops entries_old the reset", name, level,
               evt_drop));
         end
         env.reset_assert();
@@ -101,9 +101,97 @@
     endtask
   endclass
 
+  // Stash entries changed in place: a MODIFY of a stashed key keeps its entry
+  // and the count of entries in use, and a freed entry is the next one taken
+  class dem_test_cov_stash_modify extends dem_test;
+    function new();
+      super.new("cov_stash_modify");
+      max_cycles = 200_000;
+    endfunction
+
+    task automatic stash_in_use(output int unsigned count);
+      bit [31:0] value;
+      env.sw.read_ok(REG_STATUS, value);
+      count = 32'(value[21:16]);
+    endtask
+
+    task run();
+      dem_collider collider;
+      dem_key_t base;
+      dem_key_t key;
+      dem_key_t stashed[$];
+      int unsigned index[$];
+      dem_action_t changed;
+      dem_cmd_t c;
+      dem_cpl_t cpl;
+      int unsigned in_use;
+      int unsigned in_use_now;
+
+      env.pool.absent_percent = 20;
+      env.lkp_drv.enabled = 1'b1;
+
+      // Keys equal in bucket and digest in every active way: one per way,
+      // then every further key goes to the stash
+      collider = new(env.model, DEM_WAYS'((1 << (DEM_WAYS - 1)) - 1));
+      base = env.rng.key();
+      key = base;
+      for (int i = 0; i < DEM_WAYS - 1 + 4; i++) begin
+        env.pool.add(key);
+        c = make_cmd(DEM_OP_INSERT, key, env.rng.action());
+        expect_status(c, (i < DEM_WAYS - 1) ? DEM_ST_OK : DEM_ST_STASHED, cpl);
+        if (cpl.status == DEM_ST_STASHED) begin
+          stashed.push_back(key);
+          index.push_back(int'(cpl.stash_index));
+        end
+        do key = collider.key(base, env.rng); while (env.model.present(key));
+      end
+      stash_in_use(in_use);
+      dem_log::check(in_use == 4, $sformatf("%s: %0d stash entries in use, expected 4", name,
+          in_use));
+
+      // MODIFY of each stashed key, in place
+      foreach (stashed[i]) begin
+        changed = env.rng.action();
+        c = make_cmd(DEM_OP_MODIFY, stashed[i], changed);
+        expect_status(c, DEM_ST_OK, cpl);
+        dem_log::check(cpl.stash && int'(cpl.stash_index) == index[i],
+            $sformatf("%s: MODIFY of stash entry %0d answered %s", name, index[i],
+            dem_scoreboard::cpl_text(cpl)));
+        c = make_cmd(DEM_OP_SEARCH, stashed[i]);
+        expect_status(c, DEM_ST_HIT, cpl);
+        dem_log::check(cpl.action == changed && cpl.stash && int'(cpl.stash_index) == index[i],
+            $sformatf("%s: SEARCH after MODIFY answered %s", name,
+            dem_scoreboard::cpl_text(cpl)));
+      end
+      stash_in_use(in_use_now);
+      dem_log::check(in_use_now == in_use, $sformatf(
+          "%s: MODIFY moved the stash count from %0d to %0d", name, in_use, in_use_now));
+
+      // A deleted entry is the lowest free one, so the next stashed key takes it
+      c = make_cmd(DEM_OP_DELETE, stashed[1]);
+      expect_status(c, DEM_ST_OK, cpl);
+      stash_in_use(in_use_now);
+      dem_log::check(in_use_now == in_use - 1, $sformatf("%s: %0d stash entries after a DELETE",
+          name, in_use_now));
+      env.pool.add(key);
+      c = make_cmd(DEM_OP_INSERT, key, env.rng.action());
+      expect_status(c, DEM_ST_STASHED, cpl);
+      dem_log::check(int'(cpl.stash_index) == index[1], $sformatf(
+          "%s: INSERT took stash entry %0d, expected the freed entry %0d", name, cpl.stash_index,
+          index[1]));
+      env.wait_cycles(200);
+      dem_log::check(env.lkp_mon.stash_hits > 0, $sformatf("%s: no lookup hit the stash", name));
+    endtask
+  endclass
+
   function automatic dem_test make_cov_test(string name);
     dem_test_cov_learn_reset learn_reset;
+    dem_test_cov_stash_modify stash_modify;
     case (name)
+      "cov_stash_modify": begin
+        stash_modify = new();
+        return stash_modify;
+      end
       "cov_learn_reset": begin
         learn_reset = new();
         return learn_reset;
