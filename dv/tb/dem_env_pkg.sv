@@ -3079,6 +3079,7 @@ package dem_env_pkg;
   `include "dem_tests_mig.svh"
   `include "dem_tests_learn.svh"
   `include "dem_tests_meet.svh"
+  `include "dem_tests_cov.svh"
 
   function automatic dem_test make_test(string name);
     dem_test_smoke smoke;
@@ -3136,6 +3137,7 @@ package dem_env_pkg;
         other = make_mig_test(name);
         if (other == null) other = make_learn_test(name);
         if (other == null) other = make_meet_test(name);
+        if (other == null) other = make_cov_test(name);
         return other;
       end
     endcase
