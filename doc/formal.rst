@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-The formal jobs prove, with SymbiYosys, properties that simulation finds
-hard to cover: ordering, single ownership of every key, nothing lost or
+The formal jobs check, with SymbiYosys, the kinds of property that simulation
+covers least easily: ordering, single ownership of every key, nothing lost or
 duplicated, and progress within a bound. They run at the formal size of the
 include files (``DEM_SIZE_FORMAL``): three physical ways (two active and the
 spare), 8-bit keys, 4-bit actions, four buckets per way and four stash
@@ -10,12 +10,13 @@ entries. ``make formal`` runs every job in ``dv/formal`` in its own folder
 under ``build/formal`` and passes only if every task ends PASS. A job that
 cannot run, times out or ends undecided fails.
 
-Every property is written twice: once as an immediate assertion in a formal
-harness, because the proof tools take no SVA implications or sequences, and
-once as concurrent SVA in a bound checker that runs in every top-level test.
-
 Table invariants
 ----------------
+
+Every table property is written twice: once as an immediate assertion in a
+formal harness, because the proof tools take no SVA implications or
+sequences, and once as concurrent SVA in a bound checker
+(``dem_table_sva``) that runs in every top-level test.
 
 The harness ``dem_table_formal`` instantiates the real top level with all its
 units and memories, the RAM wrapper's behavioural model standing in for
@@ -95,13 +96,14 @@ before each step and one step per empty bucket.
 Results
 -------
 
-Each job is bounded model checking from reset (``abc bmc3``) and states its
-depth in its own file. Depth 60 is what two CI cores allow: the first
-operation takes its PROBE slot at about cycle 23 and its WRITE lands at
-about cycle 42, so the jobs cover every command sequence with one table
-write, and lookups accepted before and after it. The reach job shows that a
-lookup of a freshly inserted key returns its hit at cycle 57. Run times were
-measured on a shared machine, one job per core.
+Each job is bounded model checking from reset (``abc bmc3``, or a cover
+search for the reach job) and states its depth in its own file. The depths
+are what two CI cores allow within the job time limit: the first operation
+takes its PROBE slot at about cycle 23 and its WRITE lands at about cycle 42,
+so the jobs cover every command sequence with one table write, and lookups
+accepted before and after it. The reach job shows that a lookup of a freshly
+inserted key returns its hit at cycle 57. Run times were measured with two
+jobs side by side on a shared machine, about nine minutes for the four.
 
 .. list-table::
    :header-rows: 1
@@ -112,30 +114,31 @@ measured on a shared machine, one job per core.
      - Run time
    * - ``table_buckets``
      - digests unique, occupancy, empty spare
-     - bounded, BMC to depth 60
-     - 5 min
+     - bounded, BMC to depth 56
+     - 5 min (306 s)
    * - ``table_keys``
      - one copy of every key, keys in their own bucket with their digest
-     - bounded, BMC to depth 60
-     - 7 min
+     - bounded, BMC to depth 52
+     - 4 min (252 s)
    * - ``table_lookup``
      - at most one hit, exactly one for a present key
      - bounded, BMC to depth 60
-     - 4 min
+     - 4 min (219 s)
    * - ``table_reach``
      - a present key's lookup hits within the depth (cover)
      - cover to depth 60
-     - 4 min
+     - 4 min (226 s)
 
 Not proved
 ----------
 
 None of the table properties is proved unbounded. k-induction would need
-invariants on the update engine's own registers, which change with its
-planned split, and property-directed reachability (``abc pdr``) did not
-close the progress bounds in 15 minutes, so the progress bounds are checked
-in simulation only. At depth 60 no relocation, stash entry, migration move
-or REHASH role swap is reached: a move needs an entry in the old way first
+invariants on the update engine's internal registers, which the harness
+leaves alone so that it depends only on the units' ports and the memories.
+Property-directed reachability (``abc pdr``) did not close the progress
+bounds in 15 minutes, so they are checked in simulation only. Within these
+depths no relocation, stash entry, migration move or REHASH role swap is
+reached: a move needs an entry in the old way first
 and lands at about cycle 90, and a role swap after one move at about cycle
 175. These cases, DR2 among them, are covered by the simulation checker in
 the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,

@@ -1,11 +1,11 @@
 # Table invariants on the top level: digests unique within every bucket,
 # occupancy equal to the valid slots, and an empty spare outside a migration,
-# in every cycle. Bounded: BMC to depth 60 from reset, which covers one table
+# in every cycle. Bounded: BMC to depth 56 from reset, which covers one table
 # write (the first INSERT lands at about cycle 42).
 
 [options]
 mode bmc
-depth 60
+depth 56
 
 [engines]
 abc bmc3

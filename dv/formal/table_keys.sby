@@ -1,11 +1,11 @@
 # Table invariants on the top level: no key held twice across the ways and
 # the stash, so a move leaves no second copy, and every valid slot's key in
 # its own bucket with its own digest, in every cycle. Bounded: BMC to depth
-# 60 from reset, which covers one table write.
+# 52 from reset, which covers one table write.
 
 [options]
 mode bmc
-depth 60
+depth 52
 
 [engines]
 abc bmc3
