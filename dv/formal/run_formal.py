@@ -29,36 +29,44 @@ def job_tasks(sby_file):
     return tasks or [None]
 
 
-def run_job(root, build, name, sby, timeout):
-    """Run one job; return (name, passed, seconds, detail)."""
+def run_job(root, build, name, sby, timeout, first_fail=False):
+    """Run the tasks of one job one after another; return (name, passed,
+    seconds, detail). With first_fail, stop after the first task that ends
+    FAIL."""
     sby_file = root / FORMAL_DIR / f"{name}.sby"
     job_dir = build / name
     shutil.rmtree(job_dir, ignore_errors=True)
     job_dir.mkdir(parents=True)
     prefix = job_dir / name
-    log = job_dir / "sby.log"
     start = time.monotonic()
-    try:
-        with open(log, "w") as out:
-            subprocess.run([sby, "-f", "-j", "1", "--prefix", str(prefix), sby_file.name],
-                           cwd=root / FORMAL_DIR, stdout=out, stderr=subprocess.STDOUT,
-                           timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return name, False, time.monotonic() - start, f"timed out after {timeout} s"
-    except OSError as error:
-        return name, False, time.monotonic() - start, f"could not start: {error}"
-    seconds = time.monotonic() - start
-
     results = []
     passed = True
-    for task in job_tasks(sby_file):
-        task_dir = pathlib.Path(f"{prefix}_{task}") if task else prefix
-        status_file = task_dir / "status"
-        status = status_file.read_text().split() if status_file.exists() else []
-        verdict = status[0] if status else "NOSTATUS"
-        passed = passed and verdict == "PASS"
-        results.append(f"{task or name} {verdict}")
-    return name, passed, seconds, ", ".join(results)
+    with open(job_dir / "sby.log", "w") as out:
+        for task in job_tasks(sby_file):
+            left = timeout - (time.monotonic() - start)
+            command = [sby, "-f", "--prefix", str(prefix), sby_file.name] + ([task] if task else [])
+            try:
+                if left <= 0:
+                    raise subprocess.TimeoutExpired(command, timeout)
+                subprocess.run(command, cwd=root / FORMAL_DIR, stdout=out,
+                               stderr=subprocess.STDOUT, timeout=left, check=False)
+            except subprocess.TimeoutExpired:
+                results.append(f"{task or name} TIMEOUT after {timeout} s")
+                passed = False
+                break
+            except OSError as error:
+                results.append(f"{task or name} could not start: {error}")
+                passed = False
+                break
+            task_dir = pathlib.Path(f"{prefix}_{task}") if task else prefix
+            status_file = task_dir / "status"
+            status = status_file.read_text().split() if status_file.exists() else []
+            verdict = status[0] if status else "NOSTATUS"
+            passed = passed and verdict == "PASS"
+            results.append(f"{task or name} {verdict}")
+            if first_fail and verdict == "FAIL":
+                break
+    return name, passed, time.monotonic() - start, ", ".join(results)
 
 
 def main():
@@ -70,6 +78,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per job")
     parser.add_argument("--sby", default="sby", help="SymbiYosys command")
     parser.add_argument("--exclude", action="append", default=[], help="job left out")
+    parser.add_argument("--first-fail", action="store_true",
+                        help="stop a job at its first task that ends FAIL")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -87,7 +97,8 @@ def main():
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        futures = [pool.submit(run_job, root, build, name, args.sby, args.timeout)
+        futures = [pool.submit(run_job, root, build, name, args.sby, args.timeout,
+                               args.first_fail)
                    for name in names]
         for future in concurrent.futures.as_completed(futures):
             name, passed, seconds, detail = future.result()

@@ -153,9 +153,13 @@ def formal_job(test):
     return test[len(FORMAL_PREFIX):] if test.startswith(FORMAL_PREFIX) else None
 
 
-def make_target(test):
+def test_command(tree, test):
+    """The command that runs one row's test in the copy."""
     job = formal_job(test)
-    return f"formal-{job}" if job else test
+    if job:
+        return ["python3", "dv/formal/run_formal.py", "--root", str(tree), "--build",
+                str(tree / "build" / "formal"), "--first-fail", job]
+    return ["make", "--no-print-directory", "-C", str(tree), test, f"BUILD={tree / 'build'}"]
 
 
 def formal_verdicts(tree, job):
@@ -196,13 +200,12 @@ def child_environment():
 def run_test(tree, test, timeout, log_path):
     """Run one make target in the copy. Returns (exit code or None on timeout, seconds)."""
     tree = Path(tree)
-    command = ["make", "--no-print-directory", "-C", str(tree), make_target(test),
-               f"BUILD={tree / 'build'}"]
+    command = test_command(tree, test)
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=tree,
                                    env=child_environment(), start_new_session=True)
         try:
             code = process.wait(timeout=timeout)
