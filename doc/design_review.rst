@@ -1,14 +1,12 @@
 Design review
 =============
 
-Before the RTL was written, the plan was reviewed by engineers who had no
-part in it and saw only the requirements and the plan. They worked concrete
-cases through it (operations meeting on the same state, full queues, errors
-and resets in mid-operation) and recomputed its budgets. Each finding below
-was shown with a failing case, and the plan was changed before the RTL
-followed it. The last column names the test or run that covers the finding
-in this repository. Test names are the ``+TEST`` names of the top-level
-testbench, run by ``make test`` in both builds.
+Each finding below is a fault in the plan, shown by a concrete failing case
+(operations meeting on the same state, full queues, errors and resets in
+mid-operation, or a budget that did not add up), with the fix that the plan
+took before the RTL followed it. The last column names the test or run that
+covers the finding in this repository. Test names are the ``+TEST`` names of
+the top-level testbench, run by ``make test`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -87,4 +85,15 @@ testbench, run by ``make test`` in both builds.
        whole-block layout of 40,000 cells.
      - The plan states the cell counts, and the layout is taken whole if
        the flow manages it, otherwise unit by unit.
-     - ``make pnr`` has not been run; see the known issues in the README
+     - ``make pnr``
+   * - DR9
+     - Medium
+     - With learning on, a learn insert committed in the cycles around the
+       start of a REHASH walk is placed over the candidate ways before or
+       after the start, whichever the update engine ran first. The start
+       took no sequence number, so the reference model could not tell which
+       and the insert's location went unchecked.
+     - The start and each resume of a walk take a sequence number, which
+       the REHASH completion reports in CPL_WALK_SEQ, and the model applies
+       the start at that number.
+     - ``learn_mig``
