@@ -140,7 +140,8 @@ Slot scheduler, queues and AXI4-Lite
      - ``dem_cmd`` with free AXI4-Lite inputs and a model of the update
        engine that takes one command at a time and answers each once, a
        REHASH either at once or when its walk ends, with one walk at a
-       time. When and how it answers is free.
+       time. It may take the next command in the cycle it answers the
+       last. When and how it answers is free.
      - ``dem_fifo_sva`` on both queues, and the existing ``dem_cmd_sva``
        and ``dem_upd_sva``
    * - The learn unit always has an event entry for an insert's outcome,

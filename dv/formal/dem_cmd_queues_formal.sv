@@ -22,6 +22,7 @@ module dem_cmd_queues_formal (
     input logic [1:0] upd_cpl_stash_index,
     input logic [3:0] upd_cpl_action,
     input logic [31:0] upd_cpl_moves,
+    input logic [15:0] upd_cpl_walk_seq,
     input logic bkt_init_done,
     input logic hash_ready,
     input logic [2:0] upd_spare,
@@ -116,6 +117,7 @@ module dem_cmd_queues_formal (
       .upd_cpl_stash_index(upd_cpl_stash_index),
       .upd_cpl_action(upd_cpl_action),
       .upd_cpl_moves(upd_cpl_moves),
+      .upd_cpl_walk_seq(upd_cpl_walk_seq),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),
       .upd_spare(upd_spare),
@@ -147,11 +149,11 @@ module dem_cmd_queues_formal (
   end
 
   // Update engine model. It holds one command at a time and answers each
-  // command once. A REHASH is answered at once (BUSY or BADARG) or starts a
-  // walk, silently, no later than the engine takes the next command, and
-  // the walk answers when it ends or pauses. Only one walk runs, so a
-  // REHASH taken while one runs is answered at once. When and how each
-  // answer comes is left free.
+  // command once, at the earliest in the cycle it takes the next one. A
+  // REHASH is answered at once (BUSY or BADARG) or starts a walk, silently,
+  // no later than the engine takes the next command, and the walk answers
+  // when it ends or pauses. Only one walk runs, so a REHASH taken while one
+  // runs is answered at once. When and how each answer comes is left free.
   logic engine_plain;
   logic engine_open;
   logic engine_walk;
@@ -171,7 +173,8 @@ module dem_cmd_queues_formal (
   assign answer_walk_end = (engine_answer == ANSWER_WALK_END) && (engine_walk || engine_open);
   assign upd_cpl_valid = answer_plain || answer_walk_end;
   assign upd_cpl_rehash = answer_walk_end;
-  assign upd_op_ready = engine_take && !engine_plain && !(engine_open && engine_walk);
+  assign upd_op_ready = engine_take && (!engine_plain || answer_plain) &&
+      (!(engine_open && engine_walk) || (answer_plain && !engine_plain));
   assign transfer = cmd_op_valid && upd_op_ready;
   assign transfer_rehash = transfer && (cmd_op_opcode == DEM_OP_REHASH);
   assign open_resolved = engine_open &&
@@ -234,7 +237,7 @@ module dem_cmd_queues_formal (
       // No doorbell is queued into a full command queue, and no command is
       // offered from an empty one
       assert (!(u_cmd.cmd_doorbell && u_cmd.cmd_cmdq_full));
-      assert (!(cmd_op_valid && u_cmd.cmd_cmdq_empty));
+      assert (!(cmd_op_valid && !u_cmd.cmd_slice_valid));
 
       // The completion queue always has room for the answer
       assert (!(u_cmd.cmd_cplq_push && u_cmd.cmd_cplq_full && !u_cmd.cmd_cpl_pop));
