@@ -49,13 +49,15 @@ QUOTA = {
 # Rows of the second draw, 15 control and 15 data, taken after the update
 # engine was split into sequencer and datapath and the command unit gained a
 # register slice. The units whose RTL changed get at least four rows each.
+# The migration engine's data lines were all taken by the first draw or
+# take no operator, so its four rows are control.
 QUOTA_SECOND = {
     "hash": (1, 2),
     "bkt": (1, 1),
     "key": (1, 2),
-    "upd": (3, 3),
+    "upd": (2, 4),
     "cmd": (2, 2),
-    "mig": (3, 1),
+    "mig": (4, 0),
     "lrn": (2, 2),
     "top": (1, 1),
     "common": (1, 1),
