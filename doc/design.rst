@@ -308,6 +308,17 @@ then left the tap, so a miss already in flight cannot learn the key a
 second time, and an insert that ends EXISTS or FULL does not keep its
 entry.
 
+The insert takes its action from the profile in the cycle after its key
+leaves the order queue. Each profile therefore keeps two things: the
+committed action that inserts read, and a 32-bit staging register for the
+low word. A low-word write only fills the staging register. A high-word
+write loads the staging register and its own data into the committed action
+together, so an insert always sees one whole action, old or new. Register
+reads of the low word come from the staging register and reads of the high
+word from the committed action, so the read mux stays a 16-to-1 select
+per word. The bound checker keeps its own copy of both and checks that the
+committed action changes only in a commit cycle.
+
 Command unit
 ------------
 

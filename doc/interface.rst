@@ -479,23 +479,18 @@ bit and a default action. A lookup that misses under an enabled profile
 offers its key to the learn unit as its result leaves the select stage.
 
 The learn unit holds up to 16 pending keys. A key that is already pending
-is dropped without a count, so back-to-back misses of one new key learn
-it once. A miss counts as a duplicate if its key was pending in the cycle
-its result was at the select stage (also when that entry was released in
-the same cycle) or was taken by the miss one cycle ahead of it. The test
-for 16 entries in use is made one cycle later. The default action is read
-from the profile when the insert is issued, so rewriting LRN_ACTION while
-keys are pending changes the action they are learned with. The cycle in
-which an insert is issued is not visible at the ports, so a key that is
-pending when its profile's LRN_ACTION is written is learned with either the
-old or the new action, and a key that becomes pending after the write is
-learned with the new one. A new key is queued for an INSERT with its profile's default
-action, which the update engine runs like any other INSERT and which
-takes a sequence number. Before the insert is issued, an entry of the
-16-entry event queue is reserved for its outcome. The key stays pending
-until the insert's last slot has passed the select stage, whatever the
-outcome, so a miss of the same key that was accepted before the insert's
-write cannot learn it twice, and no outcome leaves a key pending.
+is dropped without a count, so back-to-back misses of one new key learn it
+once. A miss counts as a duplicate if its key was pending in the cycle its
+result was at the select stage (also when that entry was released in the
+same cycle) or was taken by the miss one cycle ahead of it. The test for
+16 entries in use is made one cycle later. A new key is queued for an
+INSERT with its profile's default action, which the update engine runs
+like any other INSERT and which takes a sequence number. Before the insert
+is issued, an entry of the 16-entry event queue is reserved for its
+outcome. The key stays pending until the insert's last slot has passed the
+select stage, whatever the outcome, so a miss of the same key that was
+accepted before the insert's write cannot learn it twice, and no outcome
+leaves a key pending.
 
 Each learn insert posts one event with the key, the INSERT's status (OK,
 EXISTS, STASHED or FULL), the location as for an INSERT completion, the
@@ -505,6 +500,29 @@ holds an event or is reserved at that moment, otherwise in
 CNT_LRN_CAM_DROP. A full event queue
 therefore stops learning until software pops events, and lookups are
 never held up by learning.
+
+A profile's default action is changed as a whole. A write of
+LRN_ACTION\ *p*\ _0 goes to a staging register of profile p and has no
+effect on learning. A write of LRN_ACTION\ *p*\ _1 commits both words to the profile
+in one cycle: the staged bits [31:0] and its own data as bits [63:32]. It
+commits whatever its byte strobes, which select only the bytes of bits
+[63:32] that take the new data. A read of LRN_ACTION\ *p*\ _0 returns the
+staged value (the last value written), and a read of LRN_ACTION\ *p*\ _1
+returns the committed bits [63:32]. To change an action, software writes
+LRN_ACTION\ *p*\ _0 and then LRN_ACTION\ *p*\ _1. For example, with
+profile 5 holding 0x11111111_22222222, a write of 0x33333333 to
+LRN_ACTION5_0 leaves 0x11111111_22222222 in use, and a following write of
+0x44444444 to LRN_ACTION5_1 puts 0x44444444_33333333 in use from the next
+cycle. No insert is ever issued with a mix of the two.
+
+The default action is read from the profile when the insert is issued, so
+a commit while keys are pending changes the action they are learned with.
+The cycle in which an insert is issued is not visible at the ports, so a
+key that is pending when its profile's action is committed is learned with
+either the whole old action or the whole new one. A key that becomes
+pending in the cycle of the commit (its miss is at the select stage in the
+cycle the LRN_ACTION\ *p*\ _1 write is performed) or later is learned with
+the new action.
 
 .. list-table::
    :header-rows: 1
@@ -523,12 +541,14 @@ never held up by learning.
      - LRN_ACTION\ *p*\ _0
      - RW
      - 0
-     - Default action bits [31:0] of profile p
+     - Default action bits [31:0] of profile p, held in a staging register
+       until LRN_ACTION\ *p*\ _1 is written. Reads return the staged value.
    * - 0x308 + 16p
      - LRN_ACTION\ *p*\ _1
      - RW
      - 0
-     - Default action bits [63:32] of profile p
+     - Default action bits [63:32] of profile p. A write commits them
+       together with the staged bits [31:0].
    * - 0x400
      - EVT_INFO
      - RO
@@ -825,9 +845,12 @@ Meeting requests
      - Both take effect
    * - An event push and an EVT_POP in the same cycle
      - Both take effect
-   * - A write of LRN_ACTION while a key of that profile is pending
-     - The key is learned with the old or the new action, and keys that become
-       pending later get the new one
+   * - A commit of LRN_ACTION (a write of LRN_ACTION\ *p*\ _1) while a key of
+       that profile is pending
+     - The key is learned with the whole old or the whole new action
+   * - A commit of LRN_ACTION in the cycle a miss of that profile is at the
+       select stage
+     - The missed key, if it becomes pending, is learned with the new action
    * - An IRQ_STATUS write of 1 to the error bit in the cycle a new error
        sets it
      - The error bit stays set

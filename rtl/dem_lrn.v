@@ -48,6 +48,10 @@ module dem_lrn (
   localparam integer EVT_LEVEL_BITS = $clog2(DEM_EVTQ_DEPTH + 1);
   localparam integer KEY_SPAN = DEM_KEY_WORDS * DATA_BITS;
   localparam integer ACTION_SPAN = DEM_ACTION_WORDS * DATA_BITS;
+  // A one-word action commits on its only write, so nothing is staged. The
+  // staging register stays one word wide there to avoid a zero-width vector.
+  localparam integer STAGE_WORDS = DEM_ACTION_WORDS - 1;
+  localparam integer STAGE_SPAN = ((STAGE_WORDS > 0) ? STAGE_WORDS : 1) * DATA_BITS;
 
   // Allocation order entry
   localparam integer ORDER_INDEX_LSB = 0;
@@ -146,9 +150,12 @@ module dem_lrn (
   reg [DEM_PROFILES-1:0] lrn_profile_enable;
   reg [DEM_PROFILES*DEM_ACTION_BITS-1:0] lrn_profile_action;
   reg [DEM_PROFILES*DEM_ACTION_BITS-1:0] lrn_profile_action_next;
+  reg [DEM_PROFILES*STAGE_SPAN-1:0] lrn_action_stage;
+  reg [DEM_PROFILES*STAGE_SPAN-1:0] lrn_action_stage_next;
   reg [DEM_PROFILES*ACTION_SPAN-1:0] lrn_action_words;
   reg [DEM_PROFILES*ACTION_SPAN-1:0] lrn_action_words_next;
   reg [DEM_PROFILES-1:0] lrn_profile_write;
+  reg [DEM_PROFILES-1:0] lrn_action_commit;
 
   // Tap and compare (_s)
   wire [PROFILE_BITS-1:0] lrn_profile_s;
@@ -418,20 +425,30 @@ module dem_lrn (
   assign lrn_wr_profile = lrn_wr_offset[OFS_PROFILE_LSB+:PROFILE_BITS];
   assign lrn_wr_field = lrn_wr_offset[OFS_FIELD_LSB+:OFS_FIELD_BITS];
 
-  // Action words, right-aligned and zero-padded to whole registers
+  // Action words as registers show them, right-aligned and zero-padded: the
+  // staged words below the last, and the committed last word
   always @(*) begin
     lrn_action_words = {(DEM_PROFILES * ACTION_SPAN) {1'b0}};
     for (profile = 0; profile < DEM_PROFILES; profile = profile + 1) begin
       lrn_action_words[profile*ACTION_SPAN+:DEM_ACTION_BITS] =
           lrn_profile_action[profile*DEM_ACTION_BITS+:DEM_ACTION_BITS];
+      for (word = 0; word < STAGE_WORDS; word = word + 1) begin
+        lrn_action_words[profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS] =
+            lrn_action_stage[profile*STAGE_SPAN+word*DATA_BITS+:DATA_BITS];
+      end
     end
   end
 
+  // A write of the last action word commits the whole action in one cycle,
+  // whatever its strobes, so an insert never reads a half-written action
   always @(*) begin
-    lrn_action_words_next = lrn_action_words;
+    lrn_action_words_next   = lrn_action_words;
+    lrn_action_stage_next   = lrn_action_stage;
+    lrn_profile_action_next = lrn_profile_action;
     for (profile = 0; profile < DEM_PROFILES; profile = profile + 1) begin
       lrn_profile_write[profile] = cmd_lrn_wr_en && lrn_wr_profiles &&
           (lrn_wr_profile == profile[PROFILE_BITS-1:0]);
+      lrn_action_commit[profile] = lrn_profile_write[profile] && (lrn_wr_field == FIELD_LAST);
       for (word = 0; word < DEM_ACTION_WORDS; word = word + 1) begin
         if (lrn_profile_write[profile] &&
             (lrn_wr_field == FIELD_ACTION + word[OFS_FIELD_BITS-1:0])) begin
@@ -443,8 +460,14 @@ module dem_lrn (
           end
         end
       end
-      lrn_profile_action_next[profile*DEM_ACTION_BITS+:DEM_ACTION_BITS] =
-          lrn_action_words_next[profile*ACTION_SPAN+:DEM_ACTION_BITS];
+      for (word = 0; word < STAGE_WORDS; word = word + 1) begin
+        lrn_action_stage_next[profile*STAGE_SPAN+word*DATA_BITS+:DATA_BITS] =
+            lrn_action_words_next[profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS];
+      end
+      if (lrn_action_commit[profile]) begin
+        lrn_profile_action_next[profile*DEM_ACTION_BITS+:DEM_ACTION_BITS] =
+            lrn_action_words_next[profile*ACTION_SPAN+:DEM_ACTION_BITS];
+      end
     end
   end
 
@@ -452,6 +475,7 @@ module dem_lrn (
     if (!rst_n) begin
       lrn_profile_enable <= {DEM_PROFILES{1'b0}};
       lrn_profile_action <= {(DEM_PROFILES * DEM_ACTION_BITS) {1'b0}};
+      lrn_action_stage   <= {(DEM_PROFILES * STAGE_SPAN) {1'b0}};
     end else begin
       for (profile = 0; profile < DEM_PROFILES; profile = profile + 1) begin
         if (lrn_profile_write[profile] && (lrn_wr_field == FIELD_ENABLE) &&
@@ -460,6 +484,7 @@ module dem_lrn (
         end
       end
       lrn_profile_action <= lrn_profile_action_next;
+      lrn_action_stage   <= lrn_action_stage_next;
     end
   end
 

@@ -66,6 +66,8 @@
 /* Learn unit (flow build); the host build answers 0x300 to 0x4FF with SLVERR */
 #if defined(DEM_BUILD_FLOW)
 #define DEM_REG_LRN_PROFILE(p) (0x300u + 16u * (p))
+/* Word 0 is staged; a write of word 1 commits both words at once, so write
+   word 0 first. Word 0 reads back the staged value. */
 #define DEM_REG_LRN_ACTION(p, n) (0x304u + 16u * (p) + 4u * (n))
 #define DEM_REG_EVT_INFO 0x400u
 #define DEM_REG_EVT_SEQ 0x404u

@@ -3,6 +3,7 @@ module dem_lrn_sva (
     clk,
     rst_n,
     lrn_tap_s,
+    lrn_tap_profile,
     top_key_s,
     lrn_tap_o,
     lrn_key_o,
@@ -58,6 +59,7 @@ module dem_lrn_sva (
   localparam integer DATA_BITS = DEM_AXI_DATA_BITS;
   localparam integer STRB_BITS = DATA_BITS / 8;
   localparam integer ACTION_SPAN = DEM_ACTION_WORDS * DATA_BITS;
+  localparam integer LAST_WORD = DEM_ACTION_WORDS - 1;
   localparam integer EV_BITS = DEM_STATUS_BITS + PROFILE_BITS + DEM_SEQ_BITS + DEM_WAY_BITS +
       DEM_BUCKET_BITS + DEM_SLOT_BITS + 1 + DEM_STASH_BITS + DEM_KEY_BITS;
   // LRN_ACTIONp_n sits at 0x304 + 16p + 4n
@@ -67,6 +69,7 @@ module dem_lrn_sva (
   input logic clk;
   input logic rst_n;
   input logic lrn_tap_s;
+  input logic [PROFILE_BITS-1:0] lrn_tap_profile;
   input logic [DEM_KEY_BITS-1:0] top_key_s;
   input logic lrn_tap_o;
   input logic [DEM_KEY_BITS-1:0] lrn_key_o;
@@ -114,6 +117,7 @@ module dem_lrn_sva (
   int unsigned meet_profile_rewrite_pending_hits = 0;
   int unsigned meet_profile_rewrite_queued_hits = 0;
   int unsigned meet_profile_rewrite_inflight_hits = 0;
+  int unsigned meet_profile_commit_tap_hits = 0;
   int unsigned meet_reset_learning_hits = 0;
 
   logic cam_twice;
@@ -122,13 +126,19 @@ module dem_lrn_sva (
   logic [EVT_LEVEL_BITS:0] claimed;
   logic [ORDER_LEVEL_BITS:0] held;
   logic [ORDER_LEVEL_BITS-1:0] queued[DEM_PROFILES];
-  logic [DEM_PROFILES*ACTION_SPAN-1:0] shadow_action;
+  logic [DEM_PROFILES*ACTION_SPAN-1:0] shadow_words;
+  logic [DEM_PROFILES*ACTION_SPAN-1:0] shadow_words_next;
+  logic [DEM_PROFILES*DEM_ACTION_BITS-1:0] shadow_action;
   logic [DEM_ACTION_BITS-1:0] issue_action;
+  logic [DEM_ACTION_BITS-1:0] commit_action;
   logic [DEM_AXI_ADDR_BITS-1:0] wr_offset;
   logic [PROFILE_BITS-1:0] wr_profile;
+  int wr_word;
   logic wr_action;
+  logic wr_commit;
   logic rewrite_queued;
   logic rewrite_inflight;
+  logic commit_at_tap;
   logic learning_busy;
 
   // CAM contents
@@ -155,27 +165,41 @@ module dem_lrn_sva (
       (ORDER_LEVEL_BITS + 1)'(lrn_wait_release);
 
   // Default actions as software wrote them, and the keys of each profile
-  // that are pending but not yet taken for an insert
+  // that are pending but not yet taken for an insert. shadow_words holds every
+  // action word as last written, and shadow_action takes all of them at once
+  // when the last word is written.
   assign wr_offset = {cmd_lrn_wr_word, 2'b00};
   assign wr_profile = wr_offset[4+:PROFILE_BITS];
-  assign wr_action = cmd_lrn_wr_en && wr_offset[11:8] == PAGE_PROFILES &&
-      int'(wr_offset[3:2]) >= FIELD_ACTION &&
-      int'(wr_offset[3:2]) < FIELD_ACTION + DEM_ACTION_WORDS && cmd_lrn_wr_strb != '0;
+  assign wr_word = int'(wr_offset[3:2]) - FIELD_ACTION;
+  assign wr_action = cmd_lrn_wr_en && wr_offset[11:8] == PAGE_PROFILES && wr_word >= 0 &&
+      wr_word < DEM_ACTION_WORDS;
+  assign wr_commit = wr_action && wr_word == LAST_WORD;
+
+  always_comb begin
+    shadow_words_next = shadow_words;
+    if (wr_action) begin
+      for (int lane = 0; lane < STRB_BITS; lane++) begin
+        if (cmd_lrn_wr_strb[lane]) begin
+          shadow_words_next[int'(wr_profile)*ACTION_SPAN+wr_word*DATA_BITS+lane*8+:8] =
+              cmd_lrn_wr_data[lane*8+:8];
+        end
+      end
+    end
+  end
+
+  assign commit_action = shadow_words_next[int'(wr_profile)*ACTION_SPAN+:DEM_ACTION_BITS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      shadow_words  <= '0;
       shadow_action <= '0;
       for (int profile = 0; profile < DEM_PROFILES; profile++) begin
         queued[profile] <= '0;
       end
     end else begin
-      if (wr_action) begin
-        for (int lane = 0; lane < STRB_BITS; lane++) begin
-          if (cmd_lrn_wr_strb[lane]) begin
-            shadow_action[int'(wr_profile)*ACTION_SPAN+(int'(wr_offset[3:2])-FIELD_ACTION)*DATA_BITS+lane*8+:8] <=
-                cmd_lrn_wr_data[lane*8+:8];
-          end
-        end
+      shadow_words <= shadow_words_next;
+      if (wr_commit) begin
+        shadow_action[int'(wr_profile)*DEM_ACTION_BITS+:DEM_ACTION_BITS] <= commit_action;
       end
       for (int profile = 0; profile < DEM_PROFILES; profile++) begin
         queued[profile] <= queued[profile] +
@@ -185,12 +209,13 @@ module dem_lrn_sva (
     end
   end
 
-  assign issue_action = shadow_action[int'(lrn_ins_profile)*ACTION_SPAN+:DEM_ACTION_BITS];
+  assign issue_action = shadow_action[int'(lrn_ins_profile)*DEM_ACTION_BITS+:DEM_ACTION_BITS];
 
   // A key is queued until the cycle it is taken, and an insert is in flight
   // from the cycle its action is read until its event is posted
-  assign rewrite_queued = wr_action && queued[wr_profile] != '0;
-  assign rewrite_inflight = wr_action && lrn_wait_done && lrn_ins_profile == wr_profile;
+  assign rewrite_queued = wr_commit && queued[wr_profile] != '0;
+  assign rewrite_inflight = wr_commit && lrn_wait_done && lrn_ins_profile == wr_profile;
+  assign commit_at_tap = wr_commit && lrn_tap_s && lrn_tap_profile == wr_profile;
 
   assign learning_busy = lrn_cam_valid != '0 && !lrn_evtq_empty && (lrn_ins_valid || lrn_wait_done);
 
@@ -303,11 +328,25 @@ module dem_lrn_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     upd_lrn_done |-> (EVT_LEVEL_BITS + 1)'(lrn_evt_level) < EVT_LIMIT);
 
-  // Profile registers as written
+  // Default actions: the committed value is the shadow's, and it changes
+  // only in a commit cycle, with every word at once
   a_profile_action_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lrn_fetch |-> lrn_profile_action[int'(lrn_ins_profile)*DEM_ACTION_BITS+:DEM_ACTION_BITS] ==
-      issue_action);
+  assert property (@(posedge clk) disable iff (!rst_n) lrn_profile_action == shadow_action);
+
+  for (genvar profile = 0; profile < DEM_PROFILES; profile++) begin : g_profile
+    a_action_commit_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_commit && wr_profile == PROFILE_BITS'(profile)) |=> $stable(
+        lrn_profile_action[profile*DEM_ACTION_BITS+:DEM_ACTION_BITS]
+    ));
+
+    a_action_commit_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_commit && wr_profile == PROFILE_BITS'(profile) |=>
+        lrn_profile_action[profile*DEM_ACTION_BITS+:DEM_ACTION_BITS] == $past(
+        commit_action
+    ));
+  end
 
   // Meeting: an event push and an EVT_POP in one cycle both take effect
   c_meet_evt_push_pop :
@@ -324,10 +363,10 @@ module dem_lrn_sva (
       lrn_evtq_push_data
   )));
 
-  // Meeting: a default action rewritten while a key of that profile is
-  // pending. The insert takes the action that the profile holds in the cycle
-  // after its key is taken, so a key still queued is learned with the new
-  // action and an insert in flight keeps the old one.
+  // Meeting: a default action committed while a key of that profile is
+  // pending. The insert takes the committed action of the cycle after its key
+  // is taken, so a key still queued is learned with the new action and an
+  // insert in flight keeps the old one.
   c_meet_profile_rewrite_queued :
   cover property (@(posedge clk) disable iff (!rst_n) rewrite_queued) begin
     meet_profile_rewrite_pending_hits++;
@@ -349,6 +388,13 @@ module dem_lrn_sva (
   assert property (@(posedge clk) disable iff (!rst_n) lrn_wait_done && !lrn_fetch |=> $stable(
       lrn_ins_action
   ));
+
+  // Meeting: a commit in the cycle a miss of that profile is at the select
+  // stage. Its key is taken two cycles later at the earliest, so it gets the
+  // new action through the checks above.
+  c_meet_profile_commit_tap :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_at_tap)
+    meet_profile_commit_tap_hits++;
 
   // Meeting: reset while keys are pending, events wait and an insert is in
   // flight. Sampled at the first edge of the reset, whose values are the
@@ -387,6 +433,9 @@ module dem_lrn_sva (
       meet_profile_rewrite_pending_hits++;
       meet_profile_rewrite_inflight_hits++;
     end
+    if (rst_n && commit_at_tap) begin
+      meet_profile_commit_tap_hits++;
+    end
     if (!rst_n && rst_n_before && learning_busy_before) begin
       meet_reset_learning_hits++;
     end
@@ -423,6 +472,7 @@ bind dem_lrn dem_lrn_sva u_lrn_sva (
     .clk(clk),
     .rst_n(rst_n),
     .lrn_tap_s(lrn_tap_s),
+    .lrn_tap_profile(lrn_profile_s),
     .top_key_s(top_key_s),
     .lrn_tap_o(lrn_tap_o),
     .lrn_key_o(lrn_key_o),
