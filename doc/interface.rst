@@ -403,8 +403,9 @@ Every operation that the update engine commits takes the next value of a
 16-bit sequence number, which starts at 0 after reset (so the first
 operation takes 1) and wraps. These operations are the commands it runs,
 whatever their status (except BADCMD and BADARG), each learn insert and
-each move of a migration walk. Moves have no
-completion, so they show as gaps between the numbers of completions. A
+each move of a migration walk, and the start and each resume of a walk
+(below). Moves and walk starts have no completion of their own, so they
+show as gaps between the numbers of completions and events. A
 REHASH takes its number when its walk ends or pauses. BADCMD and BADARG
 completions take no number and report 0, also where the update engine
 finds the BADARG of a REHASH from the roles. A completion is queued no
@@ -425,6 +426,10 @@ accepted while SEQ reads 41 takes 42 for the start of its walk, its moves
 and the operations that run beside them take 43 onward, and its completion
 carries CPL_WALK_SEQ 42 and, in CPL_SEQ, the number it takes when the walk
 ends.
+Round-robin gives the walk at most one command and one learn insert
+between two of its moves, so one part of a walk spans fewer than 65,536
+numbers in both builds, and CPL_WALK_SEQ is read as the latest number at
+or below the same completion's CPL_SEQ.
 
 Because the walk order is fixed, the table after any sequence number can be
 worked out by applying the completed commands and the moves in number

@@ -610,7 +610,7 @@ module dem_top (
       .upd_cpl_moves(upd_cpl_moves),
       // The update engine does not report the walk's sequence number yet, so
       // CPL_WALK_SEQ reads 0 for every completion.
-      .upd_cpl_walk_seq({DEM_SEQ_BITS{1'b0}}),
+      .upd_cpl_walk_seq(upd_cpl_walk_seq),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),
       .upd_spare(upd_spare),
