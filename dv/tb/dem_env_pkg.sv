@@ -568,6 +568,9 @@ package dem_env_pkg;
     // Staged register values, as written since the last reset
     local bit [31:0] shadow[bit [11:0]];
 
+    // Default actions as committed by a write of a profile's top action word
+    local dem_action_t profile_action[DEM_PROFILES];
+
     // One descriptor is staged and rung at a time
     local std::semaphore desc_lock;
 
@@ -605,6 +608,7 @@ package dem_env_pkg;
       if (DEM_LEARN != 0) begin
         for (int p = 0; p < DEM_PROFILES; p++) begin
           for (int n = 0; n <= DEM_ACTION_WORDS; n++) shadow[REG_LRN_PROFILE+12'(16*p+4*n)] = '0;
+          profile_action[p] = '0;
         end
       end
       epoch++;
@@ -629,7 +633,10 @@ package dem_env_pkg;
       if (lost) aborted++;
       else if (shadow.exists(word) && resp == AXI_OKAY) begin
         shadow[word] = (shadow[word] & ~mask) | (data & mask);
-        if (profile >= 0) tell_profile(profile);
+        if (profile >= 0 && int'(word[3:2]) == DEM_ACTION_WORDS) commit_profile(profile);
+        if (profile >= 0 && (word[3:2] == 2'd0 || int'(word[3:2]) == DEM_ACTION_WORDS)) begin
+          tell_profile(profile);
+        end
       end
     endtask
 
@@ -640,13 +647,19 @@ package dem_env_pkg;
       return int'(word[11:4]) - int'(REG_LRN_PROFILE[11:4]);
     endfunction
 
-    local function void tell_profile(int profile);
+    // A write of the top action word commits the staged lower words with it
+    local function void commit_profile(int profile);
       dem_action_t action;
       action = '0;
       for (int n = DEM_ACTION_WORDS - 1; n >= 0; n--) begin
         action = (action << 32) | dem_action_t'(shadow[REG_LRN_PROFILE+12'(16*profile+4+4*n)]);
       end
-      sb.profile_written(profile, shadow[REG_LRN_PROFILE+12'(16*profile)][0], action);
+      profile_action[profile] = action;
+    endfunction
+
+    local function void tell_profile(int profile);
+      sb.profile_written(profile, shadow[REG_LRN_PROFILE+12'(16*profile)][0],
+                         profile_action[profile]);
     endfunction
 
     // Learn profile p on or off with its default action

@@ -548,11 +548,15 @@
 
       for (int offset = 0; offset <= last; offset++) begin
         old_action = env.rng.action();
-        new_action = old_action ^ dem_action_t'(32'(env.rng.next() | 64'h1));
+        new_action = old_action ^ dem_action_t'(env.rng.next() | 64'h0000_0001_0000_0001);
         env.sw.set_profile(profile, 1'b1, old_action);
         actions[profile] = old_action;
         choices = '{old_action, new_action};
         env.sb.learn_action_choices(profile, choices);
+
+        // The low word is only staged, so the timed write below is the top
+        // word's, which commits both
+        env.sw.write_ok(REG_LRN_PROFILE + 12'(16 * profile + 4), 32'(new_action));
 
         // Sixteen misses, then the rewrite
         keys = {};
@@ -564,14 +568,15 @@
         base = env.sys.cycle;
         env.evt_poller.pause();
         env.poller.pause();
-        write_at(base + 64'(offset), REG_LRN_PROFILE + 12'(16 * profile + 4), 32'(new_action),
-                 write_edge, resp);
+        write_at(base + 64'(offset), REG_LRN_PROFILE + 12'(16 * profile + 4 * DEM_ACTION_WORDS),
+                 32'(new_action >> (32 * (DEM_ACTION_WORDS - 1))), write_edge, resp);
         dem_log::check(resp == AXI_OKAY, $sformatf("%s: LRN_ACTION write answered %0d", name,
             resp));
 
-        // The same value again through the software layer, which keeps its
+        // The same commit again through the software layer, which keeps its
         // copy of the profile and tells the scoreboard
-        env.sw.write_ok(REG_LRN_PROFILE + 12'(16 * profile + 4), 32'(new_action));
+        env.sw.write_ok(REG_LRN_PROFILE + 12'(16 * profile + 4 * DEM_ACTION_WORDS),
+                        32'(new_action >> (32 * (DEM_ACTION_WORDS - 1))));
         env.evt_poller.enabled = 1'b1;
         env.poller.enabled = 1'b1;
 
