@@ -97,3 +97,18 @@ the top-level testbench, run by ``make test`` in both builds.
        the REHASH completion reports in CPL_WALK_SEQ, and the model applies
        the start at that number.
      - ``learn_mig``
+   * - DR10
+     - High
+     - Profile 5 holds 0x11111111_22222222 and the event queue is full, so
+       key K waits in the pending-key CAM. Software writes 0x33333333 to
+       LRN_ACTION5_0 and then pops an event, so K's insert is issued and
+       reads the action, and only then writes 0x44444444 to LRN_ACTION5_1.
+       K is learned with 0x11111111_33333333, a value software never set.
+     - A write of LRN_ACTION\ *p*\ _0 is staged per profile, and a write of
+       LRN_ACTION\ *p*\ _1 commits both words in one cycle. Inserts read only
+       the committed action.
+     - The learn checker's assertions that the committed action changes
+       only at a commit, with both words, and is what each insert takes, in
+       every flow test that writes LRN_ACTION (``meet_profile_rewrite``
+       writes the low word alone). There is no directed test of the case
+       yet.
