@@ -107,8 +107,9 @@ the top-level testbench, run by ``make test`` in both builds.
      - A write of LRN_ACTION\ *p*\ _0 is staged per profile, and a write of
        LRN_ACTION\ *p*\ _1 commits both words in one cycle. Inserts read only
        the committed action.
-     - The learn checker's assertions that the committed action changes
-       only at a commit, with both words, and is what each insert takes, in
-       every flow test that writes LRN_ACTION (``meet_profile_rewrite``
-       writes the low word alone). There is no directed test of the case
-       yet.
+     - ``meet_profile_rewrite``, which stages a new low word, leaves keys
+       pending and sweeps the commit of a new high word over the cycles in
+       which their inserts are issued, and fails on any action that is
+       neither the old nor the new one, and the learn checker's assertions that
+       the committed action changes only at a commit, with both words, and
+       is what each insert takes
