@@ -123,7 +123,7 @@ jobs side by side on a shared machine, about nine minutes for the four.
    * - ``table_lookup``
      - at most one hit, exactly one for a present key
      - bounded, BMC to depth 60
-     - 4 min (219 s)
+     - 2 to 4 min (137 s alone, 219 s beside another job)
    * - ``table_reach``
      - a present key's lookup hits within the depth (cover)
      - cover to depth 60

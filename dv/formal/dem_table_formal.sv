@@ -332,7 +332,7 @@ module dem_table_formal (
   // Hits at the select stage, ways and stash apart
   reg stash_hit_s;
   wire [DEM_WAYS-1:0] way_hit_s = dut.u_key.key_way_hit_s;
-  wire [1:0] hit_count_s = way_hit_s[0] + way_hit_s[1] + way_hit_s[2] + stash_hit_s;
+  wire [2:0] hit_count_s = way_hit_s[0] + way_hit_s[1] + way_hit_s[2] + stash_hit_s;
 
   always @(posedge clk) begin
     stash_hit_s <= dut.u_key.key_stash_hit_c;
@@ -340,10 +340,10 @@ module dem_table_formal (
 
   always @(*) begin
     if (checks_on && lookup_history[SELECT_DELAY]) begin
-      assert (hit_count_s <= 2'd1);
+      assert (hit_count_s <= 3'd1);
     end
     if (checks_on && tracked_history[SELECT_DELAY]) begin
-      assert (hit_count_s == 2'd1);
+      assert (hit_count_s == 3'd1);
     end
     if (checks_on && tracked_history[RES_DELAY]) begin
       assert (res_valid && res_hit);
