@@ -103,7 +103,9 @@ takes its PROBE slot at about cycle 23 and its WRITE lands at about cycle 42,
 so the jobs cover every command sequence with one table write, and lookups
 accepted before and after it. The reach job shows that a lookup of a freshly
 inserted key returns its hit at cycle 57. Run times were measured with two
-jobs side by side on a shared machine, about nine minutes for the four.
+jobs side by side on a shared machine, about nine minutes for the four that
+``make formal`` runs. Two deeper jobs run outside CI, by ``make
+formal-long``, and reach the second table write (about cycle 74).
 
 .. list-table::
    :header-rows: 1
@@ -128,6 +130,14 @@ jobs side by side on a shared machine, about nine minutes for the four.
      - a present key's lookup hits within the depth (cover)
      - cover to depth 60
      - 4 min (226 s)
+   * - ``table_buckets_long``
+     - as ``table_buckets``, over two table writes
+     - bounded, BMC to depth 80, ``make formal-long``
+     - 18 min (1,088 s)
+   * - ``table_keys_long``
+     - as ``table_keys``, over two table writes
+     - bounded, BMC to depth 80, ``make formal-long``
+     - 24 min (1,432 s)
 
 Not proved
 ----------

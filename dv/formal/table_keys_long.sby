@@ -1,0 +1,40 @@
+# Table invariants on the top level: no key held twice across the ways and
+# the stash, so a move leaves no second copy, and every valid slot's key in
+# its own bucket with its own digest, in every cycle. Bounded: BMC to depth
+# 80 from reset, which covers two table writes (the second lands at about
+# cycle 74). Run by make formal-long.
+
+[options]
+mode bmc
+depth 80
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_KEYS --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
+prep -top dem_table_formal
+memory_map
+opt_clean
+
+[files]
+dem_formal.vh
+../../rtl/include/flow/dem_build.vh
+../../rtl/include/dem_defs.vh
+../../rtl/dem_reset_sync.v
+../../rtl/dem_ram_sp.v
+../../rtl/dem_fifo.v
+dem_hash_formal.v
+../../rtl/dem_bkt.v
+../../rtl/dem_key_stash.v
+../../rtl/dem_key.v
+../../rtl/dem_upd_sched.v
+../../rtl/dem_upd_place.v
+../../rtl/dem_upd_write.v
+../../rtl/dem_upd_roles.v
+../../rtl/dem_upd_cpl.v
+../../rtl/dem_upd.v
+dem_cmd_formal.v
+../../rtl/dem_mig.v
+../../rtl/dem_top.v
+dem_table_formal.sv
