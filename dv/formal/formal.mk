@@ -5,8 +5,9 @@ SBY ?= sby
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 900
 
-# Jobs too slow for make ci, run by make formal-long
-FORMAL_LONG ?=
+# Jobs too slow for make ci, run by make formal-long with their own time limit
+FORMAL_LONG ?= table_buckets_long table_keys_long
+FORMAL_LONG_TIMEOUT ?= 3600
 
 formal_run = python3 dv/formal/run_formal.py --build $(BUILD)/formal --parallel $(FORMAL_JOBS) \
   --timeout $(FORMAL_TIMEOUT) --sby $(SBY)
@@ -19,7 +20,7 @@ formal:
 formal-long:
 	@if [ -z "$(strip $(FORMAL_LONG))" ]; then \
 	  echo "formal-long: no jobs are listed in FORMAL_LONG"; exit 1; fi
-	@$(formal_run) $(FORMAL_LONG)
+	@$(formal_run) --timeout $(FORMAL_LONG_TIMEOUT) $(FORMAL_LONG)
 
 # One job by name, for example make formal-upd_sched
 formal-%:
