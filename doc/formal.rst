@@ -44,9 +44,10 @@ asserted in any cycle after the first, which is in reset.
 The first key of the set is tracked. Because it can take any value, a
 property stated for the tracked key holds for every key, and a count of its
 copies stands for a comparison of every pair of entries. Drawing the command
-keys from six values loses nothing in the runs below: every operation takes
-at least one update slot, slots are 16 cycles apart, and no run is deep
-enough for more than six operations.
+keys from six values loses nothing in the runs below: every command that
+uses its key (SEARCH, INSERT, DELETE, MODIFY) takes at least one update slot,
+the first slot comes about 23 cycles after reset and slots are 16 cycles
+apart, so even the depth-80 jobs see at most four such commands.
 
 The table is read as lookups see it: in the two cycles between a WRITE
 slot's bucket write and its key bank write, the key bank words and the stash

@@ -121,10 +121,10 @@ module dem_table_formal (
 
   wire [DEM_KEY_BITS-1:0] tracked_key = dut.u_hash.hash_key_set[DEM_KEY_BITS-1:0];
 
-  // Commands use keys of the set. Every operation takes at least one slot and
-  // slots are 16 cycles apart, so a run no deeper than SET_KEYS slots takes
-  // no more operations than there are free keys, and the set can match any
-  // choice of their keys.
+  // Commands use keys of the set. A command that uses its key takes at least
+  // one update slot, and slots are 16 cycles apart, so a run of at most
+  // SET_KEYS slots sees no more such commands than there are free keys, and
+  // the set can match any choice of their keys.
   reg [SET_KEYS-1:0] command_key_match;
   integer index;
 
