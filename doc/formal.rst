@@ -57,9 +57,10 @@ asserted in any cycle after the first, which is in reset.
 The first key of the set is tracked. Because it can take any value, a
 property stated for the tracked key holds for every key, and a count of its
 copies stands for a comparison of every pair of entries. Drawing the command
-keys from six values loses nothing in the runs below: every operation takes
-at least one update slot, slots are 16 cycles apart, and no run is deep
-enough for more than six operations.
+keys from six values loses nothing in the runs below: every command that
+uses its key (SEARCH, INSERT, DELETE, MODIFY) takes at least one update slot,
+the first slot comes about 23 cycles after reset and slots are 16 cycles
+apart, so even the depth-80 jobs see at most four such commands.
 
 The table is read as lookups see it: in the two cycles between a WRITE
 slot's bucket write and its key bank write, the key bank words and the stash
@@ -185,7 +186,9 @@ takes its PROBE slot at about cycle 23 and its WRITE lands at about cycle 42,
 so the jobs cover every command sequence with one table write, and lookups
 accepted before and after it. The reach job shows that a lookup of a freshly
 inserted key returns its hit at cycle 57. Run times were measured with two
-jobs side by side on a shared machine, about nine minutes for the four.
+jobs side by side on a shared machine, about nine minutes for the four that
+``make formal`` runs. Two deeper jobs run outside CI, by ``make
+formal-long``, and reach the second table write (about cycle 74).
 
 .. list-table::
    :header-rows: 1
@@ -205,11 +208,19 @@ jobs side by side on a shared machine, about nine minutes for the four.
    * - ``table_lookup``
      - at most one hit, exactly one for a present key
      - bounded, BMC to depth 60
-     - 4 min (219 s)
+     - 2 to 4 min (137 s alone, 219 s beside another job)
    * - ``table_reach``
      - a present key's lookup hits within the depth (cover)
      - cover to depth 60
      - 4 min (226 s)
+   * - ``table_buckets_long``
+     - as ``table_buckets``, over two table writes
+     - bounded, BMC to depth 80, ``make formal-long``
+     - 18 min (1,088 s)
+   * - ``table_keys_long``
+     - as ``table_keys``, over two table writes
+     - bounded, BMC to depth 80, ``make formal-long``
+     - 24 min (1,432 s)
 
 Slot scheduler, queues and AXI4-Lite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,10 +121,10 @@ module dem_table_formal (
 
   wire [DEM_KEY_BITS-1:0] tracked_key = dut.u_hash.hash_key_set[DEM_KEY_BITS-1:0];
 
-  // Commands use keys of the set. Every operation takes at least one slot and
-  // slots are 16 cycles apart, so a run no deeper than SET_KEYS slots takes
-  // no more operations than there are free keys, and the set can match any
-  // choice of their keys.
+  // Commands use keys of the set. A command that uses its key takes at least
+  // one update slot, and slots are 16 cycles apart, so a run of at most
+  // SET_KEYS slots sees no more such commands than there are free keys, and
+  // the set can match any choice of their keys.
   reg [SET_KEYS-1:0] command_key_match;
   integer index;
 
@@ -332,7 +332,7 @@ module dem_table_formal (
   // Hits at the select stage, ways and stash apart
   reg stash_hit_s;
   wire [DEM_WAYS-1:0] way_hit_s = dut.u_key.key_way_hit_s;
-  wire [1:0] hit_count_s = way_hit_s[0] + way_hit_s[1] + way_hit_s[2] + stash_hit_s;
+  wire [2:0] hit_count_s = way_hit_s[0] + way_hit_s[1] + way_hit_s[2] + stash_hit_s;
 
   always @(posedge clk) begin
     stash_hit_s <= dut.u_key.key_stash_hit_c;
@@ -340,10 +340,10 @@ module dem_table_formal (
 
   always @(*) begin
     if (checks_on && lookup_history[SELECT_DELAY]) begin
-      assert (hit_count_s <= 2'd1);
+      assert (hit_count_s <= 3'd1);
     end
     if (checks_on && tracked_history[SELECT_DELAY]) begin
-      assert (hit_count_s == 2'd1);
+      assert (hit_count_s == 3'd1);
     end
     if (checks_on && tracked_history[RES_DELAY]) begin
       assert (res_valid && res_hit);
