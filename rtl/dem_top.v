@@ -167,10 +167,7 @@ module dem_top (
   wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   wire [31:0] upd_cpl_moves;
-  // The command unit does not read the walk number yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Update engine: migration, learning and status
   wire upd_mig_start;
