@@ -128,7 +128,9 @@ Tests
    * - ``learn_full``
      - A full event queue and a full CAM, with drops counted by the rule.
    * - ``learn_mig``
-     - Learning under several profiles during a walk, with random commands.
+     - Learning before and across three walks under several profiles, with
+       random commands, and learn inserts swept around each walk start so
+       that some are numbered just before it and some just after.
    * - ``rehash_fill85_dr3``, ``rehash_fill90_dr3``
      - A walk at 85% and 90% fill under full lookup and command traffic.
    * - ``rehash_swap_dr2``
@@ -144,6 +146,34 @@ Tests
      - REHASH during a running walk, and the argument and role checks.
    * - ``rehash_zlib``
      - A spare loaded with zlib's crc32 and a walk into it.
+   * - ``search_rate``
+     - 2,000 back-to-back SEARCH commands, one slot each, 16 cycles apart.
+   * - ``meet_doorbell_full``
+     - A doorbell in the cycle the first command leaves a full queue after
+       reset, swept around the rise of ``lkp_ready``, with LEVELS read in the
+       same cycle.
+   * - ``meet_w1c_error``
+     - A W1C of the error bit swept across the cycle a BADCMD sets it, that
+       cycle found from ``irq``.
+   * - ``meet_cpl_read_pop``
+     - CPL_INFO, CPL_SEQ and CPL_LOC read from three cycles before to three
+       cycles after a CPL_POP.
+   * - ``meet_evt_push_pop``
+     - EVT_POP swept across a learn event's push, the push cycle found from
+       ``irq``.
+   * - ``meet_profile_rewrite``
+     - A new default action committed at offsets across one insert period
+       while 16 keys are pending, both words changed.
+   * - ``meet_reset_learning``
+     - Reset with keys pending, events queued and an insert in flight, then
+       an AXI write, an AXI read and a lookup offered from the first cycle
+       after reset and taken at the first cycle the specification allows.
+   * - ``cov_learn_reset``
+     - Reset while learn inserts are pending and with the event queue full,
+       then the lost key learned again.
+   * - ``cov_stash_modify``
+     - MODIFY of stashed keys in place, the stash count kept, and a freed
+       entry taken by the next stashed key.
 
 The random test, the migration tests and ``learn_mig`` take their commands
 from ``dem_cmd_gen``, which randomizes a ``dem_cmd_item`` for each.
