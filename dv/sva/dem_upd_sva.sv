@@ -465,10 +465,10 @@ module dem_upd_sva (
   // Completions: one per accepted command, except a REHASH that starts or
   // resumes a walk, whose completion comes when the walk ends or pauses. The
   // next command may be taken in the cycle the previous one's completion
-  // leaves.
+  // leaves, or in the cycle a REHASH ahead of it starts its walk.
   a_cmd_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_accept |-> !cmd_owed || (upd_cpl_valid && !upd_cpl_rehash));
+    cmd_accept |-> !cmd_owed || (upd_cpl_valid && !upd_cpl_rehash) || upd_mig_start);
 
   a_cmd_completion_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
