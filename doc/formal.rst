@@ -133,7 +133,8 @@ Slot scheduler, queues and AXI4-Lite
        learn units.
      - ``dem_fifo_sva``, on every instance, against a reference queue
    * - The command unit never rings a doorbell into a full command queue,
-       never offers a command from an empty one, always has completion
+       never offers a command without one at the queue head, always has
+       completion
        room, and queues every answer of the update engine once under the
        tag of the command it answers
      - ``cmd_queues``
@@ -166,6 +167,13 @@ The formal size has no learn unit, so ``lrn_queues`` reads ``dem_lrn`` on
 its own with the formal widths. With abc pdr it did not finish in ten
 minutes. It closes by k-induction with lemmas that tie the allocation order
 to the CAM's valid bits and the issue pipeline to the owed answers.
+
+The two models of the update engine stand for its rules of answering,
+which the engine's own checker holds in simulation but no proof does. A
+completion's status, location and sequence number come straight from the
+engine, so ``cmd_queues`` checks only its tag and opcode. The top-level
+proof of lookup ready has no cover task (see below), and the scheduler's
+job covers a taken slot instead.
 
 Results
 -------
