@@ -117,7 +117,11 @@ def read_data(paths, rtl_dir):
 
 
 def read_exclusions(path):
-    """Exclusions: file, occurrence, kind, source text and reason, tab separated."""
+    """Exclusions: file, occurrence, kind, source text and reason, tab separated.
+
+    The kind is line, branch, all, or branch:ARM for one arm of a branch (for
+    example branch:else), as the data names it.
+    """
     rules = []
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
@@ -129,8 +133,8 @@ def read_exclusions(path):
             if len(parts) != 5:
                 raise CoverageError(f"{where}: expected 5 tab-separated fields, got {len(parts)}")
             source, occurrence, kind, text, reason = (part.strip() for part in parts)
-            if kind not in ("line", "branch", "all"):
-                raise CoverageError(f"{where}: kind must be line, branch or all")
+            if kind not in ("line", "branch", "all") and not kind.startswith("branch:"):
+                raise CoverageError(f"{where}: kind must be line, branch, branch:ARM or all")
             if occurrence != "*" and not occurrence.isdigit():
                 raise CoverageError(f"{where}: occurrence must be a number or *")
             if len(reason.split()) < 4:
@@ -157,8 +161,10 @@ def resolve_exclusions(rules):
     return excluded
 
 
-def is_excluded(excluded, source, line, kind):
-    return (source, line, kind) in excluded or (source, line, "all") in excluded
+def is_excluded(excluded, source, line, kind, comment=None):
+    """kind is line or branch; branch:ARM excludes one arm, such as branch:else."""
+    return ((source, line, kind) in excluded or (source, line, "all") in excluded or
+            (kind == "branch" and (source, line, f"branch:{comment}") in excluded))
 
 
 def summarise(rtl_points, excluded):
@@ -166,6 +172,7 @@ def summarise(rtl_points, excluded):
     line_hits = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     used_exclusions = set()
+    reached = set()
     units_seen = set()
     for (source, line, _, kind, comment), entry in rtl_points.items():
         unit = unit_of(entry["module"])
@@ -179,14 +186,22 @@ def summarise(rtl_points, excluded):
                 line_hits[unit][(source, covered)] = old or entry["count"] > 0
         elif kind == "line":
             used_exclusions.add((source, line))
-        if is_branch and not is_excluded(excluded, source, line, "branch"):
+            if entry["count"] > 0:
+                reached.add((source, line))
+        if is_branch and not is_excluded(excluded, source, line, "branch", comment):
             branches[unit][1] += 1
             branches[unit][0] += entry["count"] > 0
         elif is_branch:
             used_exclusions.add((source, line))
+            if entry["count"] > 0:
+                reached.add((source, line))
     for source, line, _ in excluded:
         if (source, line) not in used_exclusions:
             raise CoverageError(f"exclusion of {source} line {line} matches no coverage point")
+    # An exclusion claims its code cannot be reached, so a hit disproves it
+    if reached:
+        lines = ", ".join(f"{source} line {line}" for source, line in sorted(reached))
+        raise CoverageError(f"excluded code was reached, so its reason is wrong: {lines}")
     table = {}
     for unit, _ in UNITS:
         if unit not in units_seen:
@@ -259,7 +274,8 @@ def main():
         with open(args.holes, "w", encoding="utf-8") as handle:
             for (source, line, column, kind, comment), entry in sorted(rtl_points.items()):
                 branch_kind = "branch" if kind == "branch" or comment != "block" else "line"
-                if entry["count"] == 0 and not is_excluded(excluded, source, line, branch_kind):
+                if entry["count"] == 0 and not is_excluded(excluded, source, line, branch_kind,
+                                                           comment):
                     unit = unit_of(entry["module"])
                     handle.write(f"{unit}\t{source}:{line}:{column}\t{kind}\t{comment}\n")
 

@@ -2,6 +2,7 @@
 
 COV_DIR := $(BUILD)/cov
 COV_CONFIG := dv/coverage/coverage.vlt
+COV_SOURCES := dv/coverage/dem_cov_start.sv dv/coverage/dem_cov_zero.cpp
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
 COV_PLAN := doc/test_plan.rst
 COV_SEEDS := dv/tests/cases/cov_seeds.txt
@@ -34,7 +35,7 @@ $(addprefix tb-cov-build-,$(TB_BUILDS)): tb-cov-build-%:
 	@echo "verilator coverage build of tb_$*"
 	@start=$$(date +%s); \
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) -j $(NPROC) \
-	  $(VERILATOR_WAIVERS) $(COV_CONFIG) -f dv/tb/tb_$*.f --top-module $(TB_TOP) \
+	  $(VERILATOR_WAIVERS) $(COV_CONFIG) -f dv/tb/tb_$*.f $(COV_SOURCES) --top-module $(TB_TOP) \
 	  --Mdir $(COV_DIR)/$*/obj -o V$(TB_TOP) > $(COV_DIR)/$*/build.log 2>&1 || { \
 	  tail -n 40 $(COV_DIR)/$*/build.log; \
 	  echo "FAIL Verilator build of tb_$*, log in $(COV_DIR)/$*/build.log"; exit 1; }; \

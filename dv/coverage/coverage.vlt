@@ -5,4 +5,5 @@
 // work out of the coverage runs. Their covergroups still count.
 coverage_off -file "*dv/tb/*"
 coverage_off -file "*dv/sva/*"
+coverage_off -file "*dv/coverage/*"
 coverage_off -file "*verilated_std.sv"
