@@ -304,12 +304,18 @@ Software writes a descriptor into the staging registers and then writes
 the doorbell, which copies the descriptor into the 8-entry command queue.
 The staging registers keep their values, so a descriptor can be reused.
 Commands run one at a time in queue order, and each completion is pushed
-into the 8-entry completion queue before the next command starts, except
+into the 8-entry completion queue no later than the cycle in which the
+next command starts, except
 for REHASH (see below). Because the command unit answers BADCMD and BADARG
 itself, such a completion can overtake the immediate answer (BUSY or
 BADARG) of a REHASH just ahead of it; software should match completions to
-commands by their software tag. A command starts only when a completion entry is
-free. Commands wait in the queue until the table is ready after reset.
+commands by their software tag. One completion entry is held for a REHASH
+from the cycle it starts until its completion is pushed, which for a walk is
+when the walk ends or pauses. A command starts only when an entry beyond the
+held one is free, so with a walk running and 7 completions unread the next
+command waits until software pops one, and the REHASH's own completion can
+become the eighth. Commands wait in the queue until the table is ready after
+reset.
 
 .. list-table::
    :header-rows: 1
@@ -397,8 +403,9 @@ Every operation that the update engine commits takes the next value of a
 16-bit sequence number, which starts at 0 after reset (so the first
 operation takes 1) and wraps. These operations are the commands it runs,
 whatever their status (except BADCMD and BADARG), each learn insert and
-each move of a migration walk. Moves have no
-completion, so they show as gaps between the numbers of completions. A
+each move of a migration walk, and the start and each resume of a walk
+(below). Moves and walk starts have no completion of their own, so they
+show as gaps between the numbers of completions and events. A
 REHASH takes its number when its walk ends or pauses. BADCMD and BADARG
 completions take no number and report 0, also where the update engine
 finds the BADARG of a REHASH from the roles. A completion is queued no
@@ -406,7 +413,23 @@ earlier than the update slot that makes its change visible to lookups, so
 a lookup accepted after software has read a completion sees that
 command's effect. The SEQ register gives the last
 number taken, and a number is taken no later than the slot that makes its
-operation visible to lookups. The start of a REHASH walk takes no number.
+operation visible to lookups.
+
+The start of a REHASH walk, and each resume of a paused walk, also takes
+the next number. It is taken when the update engine accepts the REHASH,
+before the walk's first slot, so every move of that part of the walk has a
+higher number, and SEQ shows it as the last number taken. The REHASH
+completion that ends or pauses that part of the walk reports it in
+CPL_WALK_SEQ, which reads 0 for every other completion. A REHASH answered
+BUSY or BADARG takes no walk number. For example, a REHASH from=1 to=4
+accepted while SEQ reads 41 takes 42 for the start of its walk, its moves
+and the operations that run beside them take 43 onward, and its completion
+carries CPL_WALK_SEQ 42 and, in CPL_SEQ, the number it takes when the walk
+ends.
+Round-robin gives the walk at most one command and one learn insert
+between two of its moves, so one part of a walk spans fewer than 65,536
+numbers in both builds, and CPL_WALK_SEQ is read as the latest number at
+or below the same completion's CPL_SEQ.
 
 Because the walk order is fixed, the table after any sequence number can be
 worked out by applying the completed commands and the moves in number
@@ -465,7 +488,8 @@ Every completion carries the descriptor's software tag and opcode, its
 status and its sequence number. The location is given for OK of INSERT,
 DELETE and MODIFY, for EXISTS and for HIT: way, bucket and slot for a key
 in a way, or the stash flag and index for a key in the stash (also for
-STASHED). The action is given for HIT only. REHASH gives the move count.
+STASHED). The action is given for HIT only. REHASH gives the move count
+and, in CPL_WALK_SEQ, the number taken by the start or resume of the walk.
 Fields that do not apply read 0.
 
 Learning (flow build)
@@ -477,19 +501,18 @@ bit and a default action. A lookup that misses under an enabled profile
 offers its key to the learn unit as its result leaves the select stage.
 
 The learn unit holds up to 16 pending keys. A key that is already pending
-is dropped without a count, so back-to-back misses of one new key learn
-it once. A miss counts as a duplicate if its key was pending in the cycle
-its result was at the select stage (also when that entry was released in
-the same cycle) or was taken by the miss one cycle ahead of it. The test
-for 16 entries in use is made one cycle later. The default action is read
-from the profile when the insert is issued, so rewriting LRN_ACTION while
-keys are pending changes the action they are learned with. A new key is queued for an INSERT with its profile's default
-action, which the update engine runs like any other INSERT and which
-takes a sequence number. Before the insert is issued, an entry of the
-16-entry event queue is reserved for its outcome. The key stays pending
-until the insert's last slot has passed the select stage, whatever the
-outcome, so a miss of the same key that was accepted before the insert's
-write cannot learn it twice, and no outcome leaves a key pending.
+is dropped without a count, so back-to-back misses of one new key learn it
+once. A miss counts as a duplicate if its key was pending in the cycle its
+result was at the select stage (also when that entry was released in the
+same cycle) or was taken by the miss one cycle ahead of it. The test for
+16 entries in use is made one cycle later. A new key is queued for an
+INSERT with its profile's default action, which the update engine runs
+like any other INSERT and which takes a sequence number. Before the insert
+is issued, an entry of the 16-entry event queue is reserved for its
+outcome. The key stays pending until the insert's last slot has passed the
+select stage, whatever the outcome, so a miss of the same key that was
+accepted before the insert's write cannot learn it twice, and no outcome
+leaves a key pending.
 
 Each learn insert posts one event with the key, the INSERT's status (OK,
 EXISTS, STASHED or FULL), the location as for an INSERT completion, the
@@ -499,6 +522,29 @@ holds an event or is reserved at that moment, otherwise in
 CNT_LRN_CAM_DROP. A full event queue
 therefore stops learning until software pops events, and lookups are
 never held up by learning.
+
+A profile's default action is changed as a whole. A write of
+LRN_ACTION\ *p*\ _0 goes to a staging register of profile p and has no
+effect on learning. A write of LRN_ACTION\ *p*\ _1 commits both words to the profile
+in one cycle: the staged bits [31:0] and its own data as bits [63:32]. It
+commits whatever its byte strobes, which select only the bytes of bits
+[63:32] that take the new data. A read of LRN_ACTION\ *p*\ _0 returns the
+staged value (the last value written), and a read of LRN_ACTION\ *p*\ _1
+returns the committed bits [63:32]. To change an action, software writes
+LRN_ACTION\ *p*\ _0 and then LRN_ACTION\ *p*\ _1. For example, with
+profile 5 holding 0x11111111_22222222, a write of 0x33333333 to
+LRN_ACTION5_0 leaves 0x11111111_22222222 in use, and a following write of
+0x44444444 to LRN_ACTION5_1 puts 0x44444444_33333333 in use from the next
+cycle. No insert is ever issued with a mix of the two.
+
+The default action is read from the profile when the insert is issued, so
+a commit while keys are pending changes the action they are learned with.
+The cycle in which an insert is issued is not visible at the ports, so a
+key that is pending when its profile's action is committed is learned with
+either the whole old action or the whole new one. A key that becomes
+pending in the cycle of the commit (its miss is at the select stage in the
+cycle the LRN_ACTION\ *p*\ _1 write is performed) or later is learned with
+the new action.
 
 .. list-table::
    :header-rows: 1
@@ -517,12 +563,14 @@ never held up by learning.
      - LRN_ACTION\ *p*\ _0
      - RW
      - 0
-     - Default action bits [31:0] of profile p
+     - Default action bits [31:0] of profile p, held in a staging register
+       until LRN_ACTION\ *p*\ _1 is written. Reads return the staged value.
    * - 0x308 + 16p
      - LRN_ACTION\ *p*\ _1
      - RW
      - 0
-     - Default action bits [63:32] of profile p
+     - Default action bits [63:32] of profile p. A write commits them
+       together with the staged bits [31:0].
    * - 0x400
      - EVT_INFO
      - RO
@@ -732,6 +780,13 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - RO
      - 0
      - Action bits [32n+31:32n], n below A/32
+   * - 0x218
+     - CPL_WALK_SEQ
+     - RO
+     - 0
+     - [15:0] for a REHASH that ends or pauses a walk, the sequence number
+       taken when that part of the walk started or resumed; 0 for every
+       other completion
    * - 0x21C
      - CPL_POP
      - WO
@@ -762,7 +817,10 @@ performed in the same cycle.
 A doorbell to a full command queue answers SLVERR, queues nothing, counts
 in CNT_REFUSED and sets the error bit. The queue is full when it holds 8
 entries at the start of the cycle in which the doorbell is performed, even
-if a command leaves it in that cycle.
+if a command leaves it in that cycle. The cycle in which a command leaves
+the queue is not visible at the ports, so a doorbell sent while the queue may
+hold 8 entries can be accepted or refused, and software must read the
+response.
 
 Reset and initialisation
 ------------------------
@@ -812,5 +870,12 @@ Meeting requests
      - Both take effect
    * - An event push and an EVT_POP in the same cycle
      - Both take effect
+   * - A commit of LRN_ACTION (a write of LRN_ACTION\ *p*\ _1) while a key of
+       that profile is pending
+     - The key is learned with the whole old or the whole new action
+   * - A commit of LRN_ACTION in the cycle a miss of that profile is at the
+       select stage
+     - The missed key, if it becomes pending, is learned with the new action
    * - An IRQ_STATUS write of 1 to the error bit in the cycle a new error
+       sets it
      - The error bit stays set

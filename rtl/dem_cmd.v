@@ -49,6 +49,7 @@ module dem_cmd (
     upd_cpl_stash_index,
     upd_cpl_action,
     upd_cpl_moves,
+    upd_cpl_walk_seq,
     bkt_init_done,
     hash_ready,
     upd_spare,
@@ -128,6 +129,7 @@ module dem_cmd (
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   input wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
   input wire [31:0] upd_cpl_moves;
+  input wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   // status
   input wire bkt_init_done;
   input wire hash_ready;
@@ -153,6 +155,7 @@ module dem_cmd (
   input wire [EVTQ_LEVEL_BITS-1:0] lrn_evt_level;
 
   localparam integer CMDQ_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
+  localparam integer CMDQ_FIFO_DEPTH = DEM_CMDQ_DEPTH - 1;
   localparam integer CPLQ_LEVEL_BITS = $clog2(DEM_CPLQ_DEPTH + 1);
   localparam integer MOVES_BITS = 32;
 
@@ -184,7 +187,8 @@ module dem_cmd (
   localparam integer CP_STASH_INDEX_LSB = CP_STASH_BIT + 1;
   localparam integer CP_ACTION_LSB = CP_STASH_INDEX_LSB + DEM_STASH_BITS;
   localparam integer CP_MOVES_LSB = CP_ACTION_LSB + DEM_ACTION_BITS;
-  localparam integer CP_BITS = CP_MOVES_LSB + MOVES_BITS;
+  localparam integer CP_WALK_SEQ_LSB = CP_MOVES_LSB + MOVES_BITS;
+  localparam integer CP_BITS = CP_WALK_SEQ_LSB + DEM_SEQ_BITS;
 
   localparam [DEM_WAY_BITS-1:0] WAY_LIMIT = DEM_WAYS[DEM_WAY_BITS-1:0];
   localparam [DEM_DEGREE_BITS-1:0] DEGREE_MIN = DEM_MIN_DEGREE[DEM_DEGREE_BITS-1:0];
@@ -200,6 +204,10 @@ module dem_cmd (
   wire [WORD_BITS-1:0] cmd_rd_word;
   wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   wire cmd_rd_error;
+  wire cmd_ar_take;
+  wire [WORD_BITS-1:0] cmd_ar_word;
+  wire cmd_aw_take;
+  wire [WORD_BITS-1:0] cmd_aw_word;
 
   // Staged descriptor
   wire [DEM_OPCODE_BITS-1:0] cmd_desc_opcode;
@@ -214,12 +222,17 @@ module dem_cmd (
   wire [DEM_KEY_BITS-1:0] cmd_desc_key;
   wire [DEM_ACTION_BITS-1:0] cmd_desc_action;
 
-  // Command queue
+  // Command queue: a FIFO and the head slice
   wire cmd_doorbell;
   wire [CQ_BITS-1:0] cmd_cmdq_push_data;
+  wire cmd_fifo_pop;
+  wire [CQ_BITS-1:0] cmd_fifo_head;
+  wire cmd_fifo_empty;
+  wire cmd_fifo_full;
+  wire [CMDQ_LEVEL_BITS-1:0] cmd_fifo_level;
+  reg cmd_slice_valid;
+  reg [CQ_BITS-1:0] cmd_cmdq_head;
   wire cmd_cmdq_pop;
-  wire [CQ_BITS-1:0] cmd_cmdq_head;
-  wire cmd_cmdq_empty;
   wire cmd_cmdq_full;
   wire [CMDQ_LEVEL_BITS-1:0] cmd_cmdq_level;
 
@@ -249,10 +262,15 @@ module dem_cmd (
   wire cmd_next_bad;
 
   // Issue
-  wire cmd_table_ready;
+  reg cmd_table_ready;
   wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed;
-  wire cmd_cpl_room;
-  wire cmd_issue_open;
+  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed_next;
+  reg cmd_cpl_room;
+  reg cmd_cpl_room_two;
+  wire cmd_issue_base;
+  wire cmd_issue_idle;
+  wire cmd_issue_plain;
+  wire cmd_issue_walk;
   wire cmd_op_transfer;
   wire cmd_local_done;
 
@@ -261,8 +279,10 @@ module dem_cmd (
   reg [DEM_TAG_BITS-1:0] cmd_wait_tag;
   reg [DEM_OPCODE_BITS-1:0] cmd_wait_opcode;
   reg cmd_rehash_open;
+  reg cmd_rehash_open_next;
   reg [DEM_TAG_BITS-1:0] cmd_rehash_open_tag;
   reg cmd_rehash_walk;
+  reg cmd_rehash_walk_next;
   reg [DEM_TAG_BITS-1:0] cmd_rehash_walk_tag;
 
   wire cmd_cpl_plain;
@@ -304,7 +324,11 @@ module dem_cmd (
       .cmd_wr_error(cmd_wr_error),
       .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error)
+      .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word)
   );
 
   // Register file
@@ -319,6 +343,10 @@ module dem_cmd (
       .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
       .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word),
       .cmd_desc_opcode(cmd_desc_opcode),
       .cmd_desc_tag(cmd_desc_tag),
       .cmd_desc_way(cmd_desc_way),
@@ -348,6 +376,7 @@ module dem_cmd (
       .cmd_head_stash_index(cmd_cplq_shown[CP_STASH_INDEX_LSB+:DEM_STASH_BITS]),
       .cmd_head_action(cmd_cplq_shown[CP_ACTION_LSB+:DEM_ACTION_BITS]),
       .cmd_head_moves(cmd_cplq_shown[CP_MOVES_LSB+:MOVES_BITS]),
+      .cmd_head_walk_seq(cmd_cplq_shown[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS]),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),
       .upd_spare(upd_spare),
@@ -395,21 +424,45 @@ module dem_cmd (
   assign cmd_cmdq_push_data[CQ_KNOWN_BIT] = cmd_desc_known;
   assign cmd_cmdq_push_data[CQ_BAD_BIT] = !cmd_desc_known || cmd_desc_badarg;
 
+  // The slice is the eighth entry of the queue, so the FIFO holds one fewer.
+  // It keeps the FIFO's read mux off the update engine's capture path.
   dem_fifo #(
       .WIDTH(CQ_BITS),
-      .DEPTH(DEM_CMDQ_DEPTH),
+      .DEPTH(CMDQ_FIFO_DEPTH),
       .LEVEL_BITS(CMDQ_LEVEL_BITS)
   ) u_cmdq (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_push(cmd_doorbell),
       .fifo_push_data(cmd_cmdq_push_data),
-      .fifo_pop(cmd_cmdq_pop),
-      .fifo_head(cmd_cmdq_head),
-      .fifo_empty(cmd_cmdq_empty),
-      .fifo_full(cmd_cmdq_full),
-      .fifo_level(cmd_cmdq_level)
+      .fifo_pop(cmd_fifo_pop),
+      .fifo_head(cmd_fifo_head),
+      .fifo_empty(cmd_fifo_empty),
+      .fifo_full(cmd_fifo_full),
+      .fifo_level(cmd_fifo_level)
   );
+
+  // Head slice, refilled in the cycle after it empties
+  assign cmd_fifo_pop = !cmd_slice_valid && !cmd_fifo_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_slice_valid <= 1'b0;
+    end else if (cmd_fifo_pop) begin
+      cmd_slice_valid <= 1'b1;
+    end else if (cmd_cmdq_pop) begin
+      cmd_slice_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmd_fifo_pop) begin
+      cmd_cmdq_head <= cmd_fifo_head;
+    end
+  end
+
+  assign cmd_cmdq_level = cmd_fifo_level + {{(CMDQ_LEVEL_BITS - 1) {1'b0}}, cmd_slice_valid};
+  assign cmd_cmdq_full = cmd_fifo_full && cmd_slice_valid;
 
   assign cmd_op_opcode = cmd_cmdq_head[CQ_OPCODE_LSB+:DEM_OPCODE_BITS];
   assign cmd_next_tag = cmd_cmdq_head[CQ_TAG_LSB+:DEM_TAG_BITS];
@@ -430,18 +483,49 @@ module dem_cmd (
 
   // Issue: a command starts only with a completion entry free beyond those
   // held for REHASH answers still owed
-  assign cmd_table_ready = bkt_init_done && hash_ready;
   assign cmd_cplq_claimed = {1'b0, cmd_cplq_level} + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} +
       {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
-  assign cmd_cpl_room = (cmd_cplq_claimed < CPLQ_LIMIT);
-  assign cmd_issue_open = !cmd_cmdq_empty && cmd_table_ready && !cmd_wait_op && cmd_cpl_room;
 
-  assign cmd_op_valid = cmd_issue_open && !cmd_next_bad;
+  // The room flag is registered from the count of the next cycle, because it
+  // gates the command handshake and with it the update engine's capture. The
+  // next count is this cycle's, plus the completion pushed and the REHASH
+  // answers newly owed, less the pop and the answers no longer owed.
+  assign cmd_cplq_claimed_next = cmd_cplq_claimed + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cplq_push} +
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open_next} +
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk_next} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop} -
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_table_ready  <= 1'b0;
+      cmd_cpl_room     <= 1'b1;
+      cmd_cpl_room_two <= 1'b1;
+    end else begin
+      cmd_table_ready  <= bkt_init_done && hash_ready;
+      cmd_cpl_room     <= (cmd_cplq_claimed_next < CPLQ_LIMIT);
+      cmd_cpl_room_two <= (cmd_cplq_claimed_next < CPLQ_LIMIT - 1'b1);
+    end
+  end
+
+  // The next command may start in the cycle the completion of the one before
+  // it arrives, which keeps back-to-back SEARCH commands at one per 16
+  // cycles. The entry that completion takes then counts against the room.
+  // Every completion has an owner, and a plain one belongs to the command in
+  // flight if there is one, so the handshake is a choice among three terms
+  // made from our own flops by the two completion flags alone.
+  assign cmd_issue_base = cmd_slice_valid && cmd_table_ready && !cmd_next_bad;
+  assign cmd_issue_idle = cmd_issue_base && !cmd_wait_op && cmd_cpl_room;
+  assign cmd_issue_plain = cmd_issue_base && cmd_cpl_room_two;
+  assign cmd_issue_walk = cmd_issue_base && !cmd_wait_op && cmd_cpl_room_two;
+
+  assign cmd_op_valid = !upd_cpl_valid ? cmd_issue_idle :
+      upd_cpl_rehash ? cmd_issue_walk : cmd_issue_plain;
   assign cmd_op_transfer = cmd_op_valid && upd_op_ready;
 
   // A refused descriptor is answered here, but not in a cycle in which the
   // update engine delivers a completion, because the queue takes one a cycle.
-  assign cmd_local_done = cmd_issue_open && cmd_next_bad && !upd_cpl_valid;
+  assign cmd_local_done = cmd_slice_valid && cmd_table_ready && cmd_next_bad && !cmd_wait_op &&
+      cmd_cpl_room && !upd_cpl_valid;
   assign cmd_cmdq_pop = cmd_op_transfer || cmd_local_done;
 
   // Completion owners. An ordinary command is owed one completion
@@ -461,6 +545,22 @@ module dem_cmd (
   assign cmd_open_resolved = cmd_open_answered || cmd_open_walk_end;
   assign cmd_open_started = cmd_rehash_open && !cmd_open_resolved && cmd_op_transfer;
 
+  always @(*) begin
+    cmd_rehash_open_next = cmd_rehash_open;
+    if (cmd_op_transfer && cmd_next_rehash) begin
+      cmd_rehash_open_next = 1'b1;
+    end else if (cmd_open_resolved || cmd_open_started) begin
+      cmd_rehash_open_next = 1'b0;
+    end
+
+    cmd_rehash_walk_next = cmd_rehash_walk;
+    if (cmd_open_started) begin
+      cmd_rehash_walk_next = 1'b1;
+    end else if (cmd_cpl_for_walk) begin
+      cmd_rehash_walk_next = 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_wait_op         <= 1'b0;
@@ -479,18 +579,14 @@ module dem_cmd (
         cmd_wait_op <= 1'b0;
       end
 
+      cmd_rehash_open <= cmd_rehash_open_next;
       if (cmd_op_transfer && cmd_next_rehash) begin
-        cmd_rehash_open     <= 1'b1;
         cmd_rehash_open_tag <= cmd_next_tag;
-      end else if (cmd_open_resolved || cmd_open_started) begin
-        cmd_rehash_open <= 1'b0;
       end
 
+      cmd_rehash_walk <= cmd_rehash_walk_next;
       if (cmd_open_started) begin
-        cmd_rehash_walk     <= 1'b1;
         cmd_rehash_walk_tag <= cmd_rehash_open_tag;
-      end else if (cmd_cpl_for_walk) begin
-        cmd_rehash_walk <= 1'b0;
       end
     end
   end
@@ -525,6 +621,9 @@ module dem_cmd (
       cmd_cplq_push_data[CP_STASH_INDEX_LSB+:DEM_STASH_BITS] = upd_cpl_stash_index;
       cmd_cplq_push_data[CP_ACTION_LSB+:DEM_ACTION_BITS] = upd_cpl_action;
       cmd_cplq_push_data[CP_MOVES_LSB+:MOVES_BITS] = upd_cpl_moves;
+      if (!cmd_cpl_for_wait) begin
+        cmd_cplq_push_data[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS] = upd_cpl_walk_seq;
+      end
     end
   end
 

@@ -1,0 +1,270 @@
+Formal proofs
+=============
+
+The formal jobs prove with SymbiYosys what simulation covers least well:
+ordering, nothing lost or duplicated, and bounds on stalls. They run on the
+real RTL at the formal size of the include files (``DEM_SIZE_FORMAL``):
+three physical ways (two active and the spare), 8-bit keys, 4-bit actions,
+four buckets per way and four stash entries. ``make formal`` runs every
+``.sby`` file in ``dv/formal``, two at a time, each in its own folder under
+``build/formal``, and passes only if every task of every job ends PASS. A
+job that cannot start, crashes, times out or ends undecided (UNKNOWN, or a
+k-induction that does not close) fails. ``make formal-JOB`` runs one job,
+and ``make formal-long`` runs the jobs listed in ``FORMAL_LONG``, which
+``make formal`` leaves out.
+
+The proof tools take only immediate assertions, so every property is
+written twice: as an immediate assertion in a formal harness, and as
+concurrent SVA in a checker bound into the design, which runs in every
+top-level test in the simulator and in Verilator.
+
+Every harness starts in reset and lets reset be asserted again in any later
+cycle. Each assumption is commented in its harness with the reason it is a
+fair restriction. Cover tasks show that the interesting cases are
+reachable under those assumptions.
+
+Table invariants
+----------------
+
+Every table property is written twice: once as an immediate assertion in a
+formal harness, because the proof tools take no SVA implications or
+sequences, and once as concurrent SVA in a bound checker
+(``dem_table_sva``) that runs in every top-level test.
+
+The harness ``dem_table_formal`` instantiates the real top level with all its
+units and memories, the RAM wrapper's behavioural model standing in for
+every memory. Two units are replaced by formal stand-ins with the same
+ports, kept beside the harness:
+
+* The hash generator. A set of six free keys is fixed at the start of a
+  run, and each way's bucket index and digest are free, fixed values for each
+  key of the set and one more value shared by all other keys. The hash is
+  therefore a fixed but unconstrained function of the key wherever the table
+  can tell, and it can put any keys of the set in one bucket with one digest.
+  The stand-in is ready one cycle after reset, because it has no matrix to
+  build, and LOADPOLY completes without changing the function. That loses
+  nothing, because only the spare takes a configuration, the spare is empty
+  whenever it does, and its function is unconstrained from the start.
+* The command unit. The update engine's command port is driven from free
+  inputs, so the engine sees any sequence of SEARCH, INSERT, DELETE, MODIFY,
+  LOADPOLY and REHASH with any action and ways and a key of the set, one at
+  a time and held until taken. This is a superset of what the command queue
+  can hand it. The AXI4-Lite slave itself is left idle in these jobs.
+
+The lookup port is driven from free inputs in every cycle, and reset can be
+asserted in any cycle after the first, which is in reset.
+
+The first key of the set is tracked. Because it can take any value, a
+property stated for the tracked key holds for every key, and a count of its
+copies stands for a comparison of every pair of entries. Drawing the command
+keys from six values loses nothing in the runs below: every operation takes
+at least one update slot, slots are 16 cycles apart, and no run is deep
+enough for more than six operations.
+
+The table is read as lookups see it: in the two cycles between a WRITE
+slot's bucket write and its key bank write, the key bank words and the stash
+entry are taken from the update engine's write port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness check
+     - Checker in simulation
+   * - Digests are unique within each bucket of every way
+     - every bucket word, every cycle after the init sweep
+     - every bucket word written, and the touched buckets after every WRITE
+   * - Occupancy equals the number of valid slots
+     - every bucket word, every cycle after the init sweep
+     - as above
+   * - No key is held twice across the ways and the stash, so a move never
+       leaves a second copy
+     - copies of the tracked key, every cycle
+     - copies of every key touched by a WRITE, once its writes have landed
+   * - A valid slot holds a key that hashes to its bucket and digest
+     - the tracked key, every cycle
+     - not checked (simulation runs the real hash)
+   * - The spare holds nothing outside a migration
+     - every bucket of the spare, every cycle
+     - not checked
+   * - A lookup reports at most one hit
+     - every lookup at the select stage, ways and stash together
+     - every lookup at the select stage
+   * - A lookup of a present key hits exactly once, across a role swap too
+     - the tracked key, present once an INSERT of it completed OK, STASHED
+       or EXISTS and until a DELETE of it is taken
+     - every key in the table from acceptance to result
+   * - The update engine finishes an operation within 124 cycles, and a
+       running walk moves an entry or ends within 3 x 2,048 x 126 cycles
+       (flow build)
+     - not proved (see below)
+     - counters of busy cycles and of walk cycles without a move, leaving
+       out cycles in which LOADPOLY waits for the matrix builder
+
+The busy bound is one slot gap for each of the at most seven slots of one
+operation at full size (SCAN, PROBE, a victim PROBE per other candidate way,
+WRITE) plus the stages to select. The walk bound allows two other operations
+before each step and one step per empty bucket.
+
+Slot scheduler, queues and AXI4-Lite
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Harness and assumptions
+     - Checker in simulation
+   * - After initialisation, lookup ready is low at most one cycle in any
+       16, and only while the update engine has a request pending
+     - ``upd_sched``
+     - ``dem_upd_sched`` alone, with free request inputs. Table ready may
+       rise at any time but never falls, as the bucket sweep's done flag and
+       the hash boot state both hold until reset.
+     - ``dem_upd_sched_sva``, which also checks that table ready never
+       falls
+   * - The same, at the top's ``lkp_ready`` port
+     - ``top_ready``
+     - the whole ``dem_top`` with free AXI4-Lite and lookup inputs and no
+       assumption
+     - ``dem_upd_sched_sva`` and the existing ``dem_top_sva``
+   * - A queue loses, repeats and changes nothing: the level equals pushes
+       less pops, and a freely chosen tagged entry reaches the head intact
+       after exactly the entries pushed before it and shows once
+     - ``fifo`` (depths 8 and 16)
+     - ``dem_fifo`` with free data. Pushes only with room and pops only
+       when not empty, which the two jobs below prove of the command and
+       learn units.
+     - ``dem_fifo_sva``, on every instance, against a reference queue
+   * - The command unit never rings a doorbell into a full command queue,
+       never offers a command from an empty one, always has completion
+       room, and queues every answer of the update engine once under the
+       tag of the command it answers
+     - ``cmd_queues``
+     - ``dem_cmd`` with free AXI4-Lite inputs and a model of the update
+       engine that takes one command at a time and answers each once, a
+       REHASH either at once or when its walk ends, with one walk at a
+       time. It may take the next command in the cycle it answers the
+       last. When and how it answers is free.
+     - ``dem_fifo_sva`` on both queues, and the existing ``dem_cmd_sva``
+       and ``dem_upd_sva``
+   * - The learn unit always has an event entry for an insert's outcome,
+       never overflows its allocation order, has one insert in flight at a
+       time, and holds every pending key either in the allocation order or
+       as the insert in flight
+     - ``lrn_queues``
+     - ``dem_lrn`` with free lookups at the select stage, free register
+       writes and a model of the update engine that answers each insert
+       once with its outcome and once with its release, in either order
+     - ``dem_fifo_sva`` on both queues, and the existing ``dem_lrn_sva``
+   * - AXI4-Lite: B and R are held unchanged until taken, and every write
+       and read is taken one at a time, performed exactly once in the cycle
+       after it is complete, and answered once with its own status and data
+     - ``cmd_axil``
+     - ``dem_cmd_axil`` with free register file answers. The master keeps
+       each valid with its address or data until it is taken, as AXI
+       requires.
+     - ``dem_cmd_axil_sva``
+
+The formal size has no learn unit, so ``lrn_queues`` reads ``dem_lrn`` on
+its own with the formal widths. With abc pdr it did not finish in ten
+minutes. It closes by k-induction with lemmas that tie the allocation order
+to the CAM's valid bits and the issue pipeline to the owed answers.
+
+Results
+-------
+
+Table invariants
+~~~~~~~~~~~~~~~~
+
+Each job is bounded model checking from reset (``abc bmc3``, or a cover
+search for the reach job) and states its depth in its own file. The depths
+are what two CI cores allow within the job time limit: the first operation
+takes its PROBE slot at about cycle 23 and its WRITE lands at about cycle 42,
+so the jobs cover every command sequence with one table write, and lookups
+accepted before and after it. The reach job shows that a lookup of a freshly
+inserted key returns its hit at cycle 57. Run times were measured with two
+jobs side by side on a shared machine, about nine minutes for the four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Properties
+     - Kind
+     - Run time
+   * - ``table_buckets``
+     - digests unique, occupancy, empty spare
+     - bounded, BMC to depth 56
+     - 5 min (306 s)
+   * - ``table_keys``
+     - one copy of every key, keys in their own bucket with their digest
+     - bounded, BMC to depth 52
+     - 4 min (252 s)
+   * - ``table_lookup``
+     - at most one hit, exactly one for a present key
+     - bounded, BMC to depth 60
+     - 4 min (219 s)
+   * - ``table_reach``
+     - a present key's lookup hits within the depth (cover)
+     - cover to depth 60
+     - 4 min (226 s)
+
+Slot scheduler, queues and AXI4-Lite
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run times with ``make formal`` (two jobs at a time on the shared machine),
+6 jobs in 2 minutes of wall-clock time. Every job passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - Kind
+     - Time
+   * - ``upd_sched``
+     - smtbmc with yices
+     - k-induction, depth 20, and covers
+     - 8 s
+   * - ``top_ready``
+     - smtbmc with yices
+     - k-induction, depth 3
+     - 63 s
+   * - ``fifo``
+     - smtbmc with yices
+     - k-induction, depth 20, at depths 8 and 16, and covers
+     - 40 s
+   * - ``cmd_queues``
+     - abc pdr
+     - unbounded, and covers
+     - 54 s
+   * - ``lrn_queues``
+     - smtbmc with bitwuzla
+     - k-induction, depth 2, and covers
+     - 53 s
+   * - ``cmd_axil``
+     - smtbmc with yices
+     - k-induction, depth 8, and covers
+     - 8 s
+
+``top_ready`` has no cover task, because the table is ready only after the
+bucket sweep and the loading of three hash matrices, several hundred cycles
+after reset. The scheduler job covers a taken slot instead.
+
+Not proved
+----------
+
+None of the table properties is proved unbounded. k-induction would need
+invariants on the update engine's internal registers, which the harness
+leaves alone so that it depends only on the units' ports and the memories.
+Property-directed reachability (``abc pdr``) did not close the progress
+bounds in 15 minutes, so they are checked in simulation only. Within these
+depths no relocation, stash entry, migration move or REHASH role swap is
+reached: a move needs an entry in the old way first
+and lands at about cycle 90, and a role swap after one move at about cycle
+175. These cases, DR2 among them, are covered by the simulation checker in
+the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
+``rehash_fill85_dr3``, ``rehash_fill90_dr3``) and not by a proof. The
+AXI4-Lite slave and the command unit's own checks are outside these jobs.
