@@ -41,17 +41,17 @@ $(addprefix tb-cov-build-,$(TB_BUILDS)): tb-cov-build-%:
 	  echo "FAIL Verilator build of tb_$*, log in $(COV_DIR)/$*/build.log"; exit 1; }; \
 	echo "built tb_$* in $$(( $$(date +%s) - start )) s"
 
-# One test on one seed, writing its own data file
+# One test on one seed, writing its own data file. A test listed in
+# TB_KNOWN_FAIL may fail without failing its run, as in make test.
 $(COV_RUN_TARGETS): tb-cov-%:
 	@rm -f $(call cov_log,$*).dat
-	@$(call cov_model,$(call tb_build,$*)) +verilator+seed+$(call tb_seed,$*) \
+	@( $(call cov_model,$(call tb_build,$*)) +verilator+seed+$(call tb_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(call cov_log,$*).dat \
-	  $(call tb_plusargs,$*) > $(call cov_log,$*).log 2>&1 || { \
-	  tail -n 40 $(call cov_log,$*).log; echo "FAIL tb_$*, log in $(call cov_log,$*).log"; exit 1; }
-	@grep -q '^TEST .* PASSED$$' $(call cov_log,$*).log || { \
-	  tail -n 40 $(call cov_log,$*).log; echo "FAIL tb_$*: no pass line, log in $(call cov_log,$*).log"; \
-	  exit 1; }
-	@test -s $(call cov_log,$*).dat || { echo "FAIL tb_$*: no coverage data"; exit 1; }
+	  $(call tb_plusargs,$*) > $(call cov_log,$*).log 2>&1 && \
+	  grep -q '^TEST .* PASSED$$' $(call cov_log,$*).log && test -s $(call cov_log,$*).dat ) || { \
+	  tail -n 40 $(call cov_log,$*).log; \
+	  echo "FAIL tb_$*: failed, no pass line or no coverage data, log in $(call cov_log,$*).log"; \
+	  $(call tb_known_fail,$*); }
 
 cov_one = start=$$(date +%s); \
   if $(MAKE) --no-print-directory $$0 > $(COV_DIR)/runs/$$0.log 2>&1; then \
