@@ -671,8 +671,8 @@
       int unsigned walks;
       int unsigned step;
       int unsigned moves_before;
-      int unsigned events_before;
-      int unsigned walk_events;
+      longint unsigned events_before;
+      longint unsigned walk_events;
       int spare;
       int from;
 
