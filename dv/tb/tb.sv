@@ -130,12 +130,18 @@ module tb;
   // The learn unit and its checker exist in the flow build only
   if (DEM_LEARN != 0) begin : g_learn_meetings
     function automatic longint unsigned hits(string name);
+      // Some tools resolve these paths even where this branch is not built,
+      // so the host build's file list hides them
+`ifndef DEM_TB_NO_LEARN
       case (name)
         "meet_evt_push_pop": return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_evt_push_pop_hits);
         "meet_profile_rewrite":
         return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_profile_rewrite_pending_hits);
         default: return longint'(u_dem_top.g_learn.u_lrn.u_lrn_sva.meet_reset_learning_hits);
       endcase
+`else
+      return 0;
+`endif
     endfunction
   end else begin : g_learn_meetings
     function automatic longint unsigned hits(string name);

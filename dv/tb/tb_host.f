@@ -1,5 +1,6 @@
 -f rtl/host.f
 +incdir+dv/tb
++define+DEM_TB_NO_LEARN
 dv/sva/dem_bkt_sva.sv
 dv/sva/dem_cmd_axil_sva.sv
 dv/sva/dem_cmd_sva.sv
