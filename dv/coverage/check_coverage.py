@@ -212,12 +212,40 @@ def summarise(rtl_points, excluded):
 
 
 def read_plan(path):
-    points = []
+    """Cover points of the plan's table and the bins listed beside each.
+
+    A row starts with the point's name in literal markup (``cg_group.point``)
+    and its next cell lists the bins, comma separated. Verilator builds every
+    combination of a cross, because it ignores binsof, so only the listed bins
+    are required.
+    """
+    points = {}
+    current = None
+    cells = []
+
+    def finish():
+        if current is not None:
+            listed = cells[1] if len(cells) > 1 else ""
+            points[current] = [b.strip() for b in listed.split(",") if b.strip()]
+
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             match = PLAN_ROW.match(line)
-            if match and match.group(1) not in points:
-                points.append(match.group(1))
+            if match:
+                finish()
+                current = match.group(1)
+                cells = [current]
+                continue
+            if current is None:
+                continue
+            if re.match(r"^\s*\*\s+-", line) or not line.strip() and len(cells) > 2:
+                finish()
+                current = None
+            elif re.match(r"^\s+-\s", line):
+                cells.append(line.strip()[1:].strip())
+            elif line.strip() and len(cells) > 1:
+                cells[-1] += " " + line.strip()
+    finish()
     return points
 
 
@@ -287,16 +315,20 @@ def main():
         if not planned:
             failures.append(f"{args.plan} lists no cover point")
         print()
-        print("| Cover point | Bins hit |")
+        print("| Cover point | Listed bins hit |")
         print("|---|---|")
-        for name in planned:
+        for name, listed in planned.items():
             group, point = name.split(".", 1)
             counts = {b: c for (g, p, b), c in bins.items() if g == group and p == point}
-            empty = sorted(b for b, c in counts.items() if c == 0)
-            print(f"| {name} | {len(counts) - len(empty)} of {len(counts)} |")
+            required = listed if listed else sorted(counts)
+            missing = [b for b in required if b not in counts]
+            empty = [b for b in required if b in counts and counts[b] == 0]
+            print(f"| {name} | {len(required) - len(missing) - len(empty)} of {len(required)} |")
             if not counts:
                 failures.append(f"{name}: no bins in the coverage data")
-            elif empty:
+            elif missing:
+                failures.append(f"{name}: listed bins not in the data: {', '.join(missing)}")
+            if counts and empty:
                 failures.append(f"{name}: empty bins {', '.join(empty)}")
 
     for failure in failures:
