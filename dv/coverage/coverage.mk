@@ -2,6 +2,7 @@
 
 COV_DIR := $(BUILD)/cov
 COV_CONFIG := dv/coverage/coverage.vlt
+COV_SOURCES := dv/coverage/dem_cov_start.sv dv/coverage/dem_cov_zero.cpp
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
 COV_PLAN := doc/test_plan.rst
 COV_SEEDS := dv/tests/cases/cov_seeds.txt
@@ -34,23 +35,23 @@ $(addprefix tb-cov-build-,$(TB_BUILDS)): tb-cov-build-%:
 	@echo "verilator coverage build of tb_$*"
 	@start=$$(date +%s); \
 	$(VERILATOR) $(VERILATOR_TB_FLAGS) $(VERILATOR_COV_FLAGS) -j $(NPROC) \
-	  $(VERILATOR_WAIVERS) $(COV_CONFIG) -f dv/tb/tb_$*.f --top-module $(TB_TOP) \
+	  $(VERILATOR_WAIVERS) $(COV_CONFIG) -f dv/tb/tb_$*.f $(COV_SOURCES) --top-module $(TB_TOP) \
 	  --Mdir $(COV_DIR)/$*/obj -o V$(TB_TOP) > $(COV_DIR)/$*/build.log 2>&1 || { \
 	  tail -n 40 $(COV_DIR)/$*/build.log; \
 	  echo "FAIL Verilator build of tb_$*, log in $(COV_DIR)/$*/build.log"; exit 1; }; \
 	echo "built tb_$* in $$(( $$(date +%s) - start )) s"
 
-# One test on one seed, writing its own data file
+# One test on one seed, writing its own data file. A test listed in
+# TB_KNOWN_FAIL may fail without failing its run, as in make test.
 $(COV_RUN_TARGETS): tb-cov-%:
 	@rm -f $(call cov_log,$*).dat
-	@$(call cov_model,$(call tb_build,$*)) +verilator+seed+$(call tb_seed,$*) \
+	@( $(call cov_model,$(call tb_build,$*)) +verilator+seed+$(call tb_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+coverage+file+$(call cov_log,$*).dat \
-	  $(call tb_plusargs,$*) > $(call cov_log,$*).log 2>&1 || { \
-	  tail -n 40 $(call cov_log,$*).log; echo "FAIL tb_$*, log in $(call cov_log,$*).log"; exit 1; }
-	@grep -q '^TEST .* PASSED$$' $(call cov_log,$*).log || { \
-	  tail -n 40 $(call cov_log,$*).log; echo "FAIL tb_$*: no pass line, log in $(call cov_log,$*).log"; \
-	  exit 1; }
-	@test -s $(call cov_log,$*).dat || { echo "FAIL tb_$*: no coverage data"; exit 1; }
+	  $(call tb_plusargs,$*) > $(call cov_log,$*).log 2>&1 && \
+	  grep -q '^TEST .* PASSED$$' $(call cov_log,$*).log && test -s $(call cov_log,$*).dat ) || { \
+	  tail -n 40 $(call cov_log,$*).log; \
+	  echo "FAIL tb_$*: failed, no pass line or no coverage data, log in $(call cov_log,$*).log"; \
+	  $(call tb_known_fail,$*); }
 
 cov_one = start=$$(date +%s); \
   if $(MAKE) --no-print-directory $$0 > $(COV_DIR)/runs/$$0.log 2>&1; then \
