@@ -95,7 +95,7 @@ Tests
        has completed.
    * - ``random_queued_rehash``
      - The same, with REHASH rung behind commands still in the queue or
-       running. Not in ``seeds.txt`` yet (see below).
+       running.
    * - ``errors``
      - Every word address, unmapped reads and writes, byte strobes,
        read-only writes, unknown opcodes, bad LOADPOLY and REHASH fields,
@@ -268,14 +268,12 @@ Array bins are numbered from 0 as Verilator names them: ``first[w]``,
 and ``cg_queue.cp_event`` apply to the flow build only, because the host
 build has no learn unit.
 
-Known gaps
-----------
+Queued REHASH
+-------------
 
 ``random_queued_rehash`` rings REHASH behind commands that are still queued
-or running, which the interface specification allows. It is registered in
-the testbench but not yet listed in ``seeds.txt``, because in both builds
-the update engine's checker ``a_cmd_one_at_a_time`` fails as soon as a
-REHASH waits behind another command (for example LOADPOLY of the spare
-followed at once by REHASH into it, or an INSERT followed by a REHASH). The
-completions and lookups in those runs still match the model. The ``random``
-test therefore rings a REHASH only on an idle queue.
+or running, which the interface specification allows. The update engine can
+take the next command in the cycle a REHASH ahead of it starts its walk,
+which its checker first took for two commands at once. The ``random`` test
+still rings a REHASH only on an idle queue, so the two tests draw different
+orders.
