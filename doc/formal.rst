@@ -217,9 +217,8 @@ measured on a shared machine, one job per core.
 Slot scheduler, queues and AXI4-Lite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-
-Run times with ``make formal`` (two jobs at a time on the shared machine),
-6 jobs in 2 minutes of wall-clock time. Every job passed.
+These six jobs took 56 s of wall-clock time together, two at a time on the
+shared machine, and every one passed.
 
 .. list-table::
    :header-rows: 1
@@ -231,27 +230,27 @@ Run times with ``make formal`` (two jobs at a time on the shared machine),
    * - ``upd_sched``
      - smtbmc with yices
      - k-induction, depth 20, and covers
-     - 8 s
+     - 3 s
    * - ``top_ready``
      - smtbmc with yices
      - k-induction, depth 3
-     - 63 s
+     - 28 s
    * - ``fifo``
      - smtbmc with yices
      - k-induction, depth 20, at depths 8 and 16, and covers
-     - 40 s
+     - 32 s
    * - ``cmd_queues``
      - abc pdr
      - unbounded, and covers
-     - 54 s
+     - 18 s
    * - ``lrn_queues``
      - smtbmc with bitwuzla
      - k-induction, depth 2, and covers
-     - 53 s
+     - 20 s
    * - ``cmd_axil``
      - smtbmc with yices
      - k-induction, depth 8, and covers
-     - 8 s
+     - 4 s
 
 ``top_ready`` has no cover task, because the table is ready only after the
 bucket sweep and the loading of three hash matrices, several hundred cycles
