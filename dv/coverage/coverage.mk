@@ -9,7 +9,11 @@ COV_SEEDS := dv/tests/cases/cov_seeds.txt
 COV_TARGET ?= 90
 COV_JOBS ?= $(NPROC)
 VERILATOR_COVERAGE ?= verilator_coverage
-VERILATOR_COV_FLAGS := --coverage-line --coverage-user
+# Verilator splits a combinational block into its statements, and the split
+# coverage counter then runs only when the model settles at time 0, so a block
+# that runs every cycle would read as never run once the counts are cleared at
+# reset. -fno-split keeps each counter with its block.
+VERILATOR_COV_FLAGS := --coverage-line --coverage-user -fno-split
 
 # Every test on the seeds of seeds.txt and the extra seeds of cov_seeds.txt
 cov_seeds = $(sort $(call tb_seeds,$(1)) \
