@@ -209,17 +209,17 @@ Gate-level runs, measured by ``make gls`` (seed 1):
      - Completions checked
      - Cycles after reset with every control output known
    * - flow
-     - 355,235
+     - 357,692
      - ``smoke`` passed
-     - 1,973
+     - 2,024
      - 15
-     - 2,539 of 2,539
+     - 2,590 of 2,590
    * - host
-     - 158,216
+     - 158,959
      - ``smoke`` passed
-     - 1,447
+     - 1,491
      - 15
-     - 2,010 of 2,010
+     - 2,054 of 2,054
 
 Not run
 -------

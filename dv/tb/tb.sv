@@ -114,9 +114,12 @@ module tb;
   function automatic void check_meeting(string name);
     longint unsigned hits;
     case (name)
+      // A netlist has no bound checkers, so its file list leaves these out
+`ifndef DEM_TB_NETLIST
       "meet_doorbell_full": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_doorbell_full_hits);
       "meet_w1c_error": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_w1c_error_hits);
       "meet_cpl_read_pop": hits = longint'(u_dem_top.u_cmd.u_cmd_sva.meet_cpl_read_pop_hits);
+`endif
       "meet_evt_push_pop", "meet_profile_rewrite", "meet_reset_learning": begin
         if (DEM_LEARN == 0) return;
         hits = g_learn_meetings.hits(name);
