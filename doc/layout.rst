@@ -145,14 +145,14 @@ are after extraction of the routed wires. Cells exclude taps and fillers.
      - Flow
      - Host
    * - Setup worst slack, WC / BC
-     - +121.0 ps / +829.0 ps
-     - +345.9 ps / +926.7 ps
+     - +215.4 ps / +865.6 ps
+     - +469.6 ps / +1,035.3 ps
    * - Setup TNS, WC / BC
      - 0 / 0
      - 0 / 0
    * - Hold worst slack, WC / BC
-     - +41.3 ps / +16.4 ps
-     - +41.5 ps / +18.3 ps
+     - +36.0 ps / +16.8 ps
+     - +41.5 ps / +18.7 ps
    * - Hold TNS, WC / BC
      - 0 / 0
      - 0 / 0
@@ -160,42 +160,44 @@ are after extraction of the routed wires. Cells exclude taps and fillers.
      - 0
      - 0
    * - Nets routed
-     - 418,021 of 418,021
-     - 178,276 of 178,276
+     - 422,444 of 422,444
+     - 179,056 of 179,056
    * - Standard cells
-     - 409,568
-     - 174,495
+     - 413,993
+     - 175,275
    * - Macros
      - 135
      - 55
    * - Design area (cells and macros)
-     - 143,452 um2
-     - 64,542 um2
+     - 144,004 um2
+     - 64,476 um2
    * - Core area
-     - 345,021 um2
-     - 156,076 um2
+     - 345,910 um2
+     - 156,332 um2
    * - Utilization
      - 41.6%
-     - 41.4%
+     - 41.2%
    * - Power at 450 MHz, WC / BC
-     - 222.0 mW / 247.0 mW
-     - 95.3 mW / 109.0 mW
+     - 224.0 mW / 251.0 mW
+     - 98.0 mW / 113.0 mW
    * - Synthesis
-     - 142 s
-     - 129 s
+     - 88 s
+     - 65 s
    * - Layout, floorplan to final report
-     - 44 min on 3 cores
-     - 43 min on 1 core
+     - 21 min on 3 cores
+     - 19 min on 1 core
    * - Equivalence of the routed netlist
-     - Equivalent, 9,789 points (144 outputs, 9,645 macro pins), 190 s
-     - Equivalent, 4,397 points (112 outputs, 4,285 macro pins), 160 s
+     - Equivalent, 9,789 points (144 outputs, 9,645 macro pins), 184 s
+     - Equivalent, 4,397 points (112 outputs, 4,285 macro pins), 131 s
 
-Most of the power is in the macros (81% in the flow build and 77% in the
+Most of the power is in the macros (81% in the flow build and 75% in the
 host build at WC). After placement the worst setup path of the flow build
-runs from a key bank's registered read row through the read mux of its
-320-bit word, at about -350 ps. Repair at clock tree synthesis and global
-routing brings it back to positive slack.
-
+runs from a bucket memory's write data register to the macro (+271 ps).
+The key banks' read row select, which drives the read mux of a 320-bit word
+across four rows of macros, is close behind and depends on where the macros
+land. One earlier run left it at about -350 ps after
+placement, and repair at clock tree synthesis and global routing brought it
+back to positive slack.
 
 Gate-level runs, measured by ``make gls`` (seed 1):
 
