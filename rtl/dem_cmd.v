@@ -202,8 +202,8 @@ module dem_cmd (
   wire [STRB_BITS-1:0] cmd_wr_strb;
   wire cmd_wr_error;
   wire [WORD_BITS-1:0] cmd_rd_word;
-  wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
-  wire cmd_rd_error;
+  wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_reply_data;
+  wire cmd_rd_reply_error;
   wire cmd_ar_take;
   wire [WORD_BITS-1:0] cmd_ar_word;
   wire cmd_aw_take;
@@ -323,8 +323,8 @@ module dem_cmd (
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
       .cmd_rd_word(cmd_rd_word),
-      .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error),
+      .cmd_rd_data(cmd_rd_reply_data),
+      .cmd_rd_error(cmd_rd_reply_error),
       .cmd_ar_take(cmd_ar_take),
       .cmd_ar_word(cmd_ar_word),
       .cmd_aw_take(cmd_aw_take),
@@ -341,8 +341,8 @@ module dem_cmd (
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
       .cmd_rd_word(cmd_rd_word),
-      .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error),
+      .cmd_rd_reply_data(cmd_rd_reply_data),
+      .cmd_rd_reply_error(cmd_rd_reply_error),
       .cmd_ar_take(cmd_ar_take),
       .cmd_ar_word(cmd_ar_word),
       .cmd_aw_take(cmd_aw_take),

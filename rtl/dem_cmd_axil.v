@@ -1,8 +1,9 @@
 // AXI4-Lite slave channels of the command unit. Each channel takes one
 // transfer and then waits until its response has been accepted. A write is
 // performed in the cycle after both its address and its data are held, and a
-// read in the cycle after its address is taken; the register file answers in
-// that cycle and the response is registered and held until the master takes it.
+// read in the cycle after its address is taken. The register file captures
+// the read word in the perform cycle and hands it over in the next, where the
+// response is registered and held until the master takes it.
 module dem_cmd_axil (
     clk,
     rst_n,
@@ -73,6 +74,7 @@ module dem_cmd_axil (
   output reg [STRB_BITS-1:0] cmd_wr_strb;
   input wire cmd_wr_error;
   output reg [WORD_BITS-1:0] cmd_rd_word;
+  // read word and error, given in the cycle after the perform cycle
   input wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   input wire cmd_rd_error;
   // addresses as they are accepted, for decoding ahead of the access
@@ -83,6 +85,7 @@ module dem_cmd_axil (
 
   reg  cmd_aw_held;
   reg  cmd_rd_en;
+  reg  cmd_rd_reply;
   reg  cmd_w_held;
 
   wire cmd_aw_fire;
@@ -96,7 +99,7 @@ module dem_cmd_axil (
   // it is asserted, and the slave answers in the first cycle after release.
   assign s_axil_awready = rst_n && !cmd_aw_held;
   assign s_axil_wready = rst_n && !cmd_w_held;
-  assign s_axil_arready = rst_n && !cmd_rd_en && !s_axil_rvalid;
+  assign s_axil_arready = rst_n && !cmd_rd_en && !cmd_rd_reply && !s_axil_rvalid;
 
   assign cmd_aw_fire = s_axil_awvalid && s_axil_awready;
   assign cmd_w_fire = s_axil_wvalid && s_axil_wready;
@@ -154,20 +157,22 @@ module dem_cmd_axil (
     end
   end
 
-  // Read perform and response
+  // Read perform, reply and response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_rd_en     <= 1'b0;
+      cmd_rd_reply  <= 1'b0;
       cmd_rd_word   <= {WORD_BITS{1'b0}};
       s_axil_rvalid <= 1'b0;
       s_axil_rdata  <= {DEM_AXI_DATA_BITS{1'b0}};
       s_axil_rresp  <= RESP_OKAY;
     end else begin
       cmd_rd_en <= cmd_ar_fire;
+      cmd_rd_reply <= cmd_rd_en;
       if (cmd_ar_fire) begin
         cmd_rd_word <= s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
       end
-      if (cmd_rd_en) begin
+      if (cmd_rd_reply) begin
         s_axil_rvalid <= 1'b1;
         s_axil_rdata  <= cmd_rd_data;
         s_axil_rresp  <= cmd_rd_error ? RESP_SLVERR : RESP_OKAY;

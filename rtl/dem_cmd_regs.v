@@ -1,9 +1,11 @@
 // Register file of the command unit. A write performed by the AXI slave
 // updates the staging registers, the interrupt enables or the error bit, or
-// turns into a doorbell or a completion pop; a read is answered from the
-// read mux in the same cycle. In the flow build, accesses to the learn
-// window are passed to the learn unit, which answers in the same cycle. The
-// lookup counters and the interrupt flop also live here.
+// turns into a doorbell or a completion pop. A read word is selected and
+// registered in the cycle the read is performed and given to the slave in the
+// next. In the flow build, writes to the learn window are passed to the learn
+// unit, which answers in the same cycle, and reads of it take the word that
+// the learn unit registered. The lookup counters and the interrupt flop also
+// live here.
 module dem_cmd_regs (
     clk,
     rst_n,
@@ -13,8 +15,8 @@ module dem_cmd_regs (
     cmd_wr_strb,
     cmd_wr_error,
     cmd_rd_word,
-    cmd_rd_data,
-    cmd_rd_error,
+    cmd_rd_reply_data,
+    cmd_rd_reply_error,
     cmd_ar_take,
     cmd_ar_word,
     cmd_aw_take,
@@ -211,8 +213,8 @@ module dem_cmd_regs (
   input wire [STRB_BITS-1:0] cmd_wr_strb;
   output wire cmd_wr_error;
   input wire [WORD_BITS-1:0] cmd_rd_word;
-  output reg [DATA_BITS-1:0] cmd_rd_data;
-  output wire cmd_rd_error;
+  output wire [DATA_BITS-1:0] cmd_rd_reply_data;
+  output wire cmd_rd_reply_error;
   input wire cmd_ar_take;
   input wire [WORD_BITS-1:0] cmd_ar_word;
   input wire cmd_aw_take;
@@ -318,6 +320,8 @@ module dem_cmd_regs (
   reg cmd_rd_learn;
   reg cmd_rd_unmapped;
   reg [RD_SELECTS-1:0] cmd_rd_select;
+  reg [DATA_BITS-1:0] cmd_rd_data;
+  reg [DATA_BITS-1:0] cmd_rd_own;
   wire cmd_evt_pending;
   wire cmd_wr_doorbell;
   wire cmd_refused;
@@ -541,10 +545,22 @@ module dem_cmd_regs (
       cmd_rd_data = cmd_rd_data | (cmd_cpl_action_span[read_word*DATA_BITS+:DATA_BITS] &
           {DATA_BITS{cmd_rd_select[RD_CPL_ACTION+read_word]}});
     end
-    cmd_rd_data = cmd_rd_data | (lrn_rd_data & {DATA_BITS{cmd_rd_learn}});
   end
 
-  assign cmd_rd_error = cmd_rd_learn ? lrn_rd_error : cmd_rd_unmapped;
+  // Read reply. The own word is registered every cycle, and the slave takes
+  // it in the cycle after the perform cycle. The selects and the learn flag
+  // hold until the response is taken, since no read address is accepted
+  // before then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_rd_own <= {DATA_BITS{1'b0}};
+    end else begin
+      cmd_rd_own <= cmd_rd_data;
+    end
+  end
+
+  assign cmd_rd_reply_data  = cmd_rd_own | (lrn_rd_data & {DATA_BITS{cmd_rd_learn}});
+  assign cmd_rd_reply_error = cmd_rd_learn ? lrn_rd_error : cmd_rd_unmapped;
 
   // Write decode. The doorbell and pop offsets, the learn window and unmapped
   // offsets are decoded as the address is accepted, which keeps the decode

@@ -134,7 +134,8 @@ module dem_lrn (
   input wire [DEM_SLOT_BITS-1:0] upd_cpl_slot;
   input wire upd_cpl_stash;
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
-  // register port, answered in the cycle the command unit performs the access
+  // register port. A write is answered in the cycle the command unit performs
+  // it, and a read in the cycle after.
   input wire cmd_lrn_wr_en;
   input wire [WORD_BITS-1:0] cmd_lrn_wr_word;
   input wire [DATA_BITS-1:0] cmd_lrn_wr_data;
@@ -142,7 +143,7 @@ module dem_lrn (
   output wire lrn_wr_error;
   input wire [WORD_BITS-1:0] cmd_lrn_rd_word;
   output reg [DATA_BITS-1:0] lrn_rd_data;
-  output wire lrn_rd_error;
+  output reg lrn_rd_error;
   // event queue entries, for LEVELS and the interrupt
   output wire [EVT_LEVEL_BITS-1:0] lrn_evt_level;
 
@@ -227,6 +228,7 @@ module dem_lrn (
   wire lrn_rd_profiles;
   wire [PROFILE_BITS-1:0] lrn_rd_profile;
   wire [OFS_FIELD_BITS-1:0] lrn_rd_field;
+  reg [DATA_BITS-1:0] lrn_rd_mux;
 
   integer profile;
   integer word;
@@ -524,29 +526,41 @@ module dem_lrn (
 
   always @(*) begin
     case (lrn_rd_offset)
-      OFS_EVT_INFO: lrn_rd_data = lrn_info_word;
-      OFS_EVT_SEQ: lrn_rd_data = lrn_seq_word;
-      OFS_EVT_LOC: lrn_rd_data = lrn_loc_word;
-      OFS_CNT_LRN_CAM_DROP: lrn_rd_data = lrn_cnt_cam_drop;
-      OFS_CNT_LRN_EVT_DROP: lrn_rd_data = lrn_cnt_evt_drop;
-      default: lrn_rd_data = {DATA_BITS{1'b0}};
+      OFS_EVT_INFO: lrn_rd_mux = lrn_info_word;
+      OFS_EVT_SEQ: lrn_rd_mux = lrn_seq_word;
+      OFS_EVT_LOC: lrn_rd_mux = lrn_loc_word;
+      OFS_CNT_LRN_CAM_DROP: lrn_rd_mux = lrn_cnt_cam_drop;
+      OFS_CNT_LRN_EVT_DROP: lrn_rd_mux = lrn_cnt_evt_drop;
+      default: lrn_rd_mux = {DATA_BITS{1'b0}};
     endcase
     if (lrn_rd_profiles && (lrn_rd_field == FIELD_ENABLE)) begin
-      lrn_rd_data[PROFILE_ENABLE_BIT] = lrn_profile_enable[lrn_rd_profile];
+      lrn_rd_mux[PROFILE_ENABLE_BIT] = lrn_profile_enable[lrn_rd_profile];
     end
     for (word = 0; word < DEM_ACTION_WORDS; word = word + 1) begin
       if (lrn_rd_profiles && (lrn_rd_field == FIELD_ACTION + word[OFS_FIELD_BITS-1:0])) begin
-        lrn_rd_data = lrn_action_words[lrn_rd_profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS];
+        lrn_rd_mux = lrn_action_words[lrn_rd_profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS];
       end
     end
     for (word = 0; word < DEM_KEY_WORDS; word = word + 1) begin
       if (cmd_lrn_rd_word == WORD_EVT_KEY + word[WORD_BITS-1:0]) begin
-        lrn_rd_data = lrn_evt_key_span[word*DATA_BITS+:DATA_BITS];
+        lrn_rd_mux = lrn_evt_key_span[word*DATA_BITS+:DATA_BITS];
       end
     end
   end
 
-  assign lrn_rd_error = !lrn_mapped(cmd_lrn_rd_word);
+  // The word is registered every cycle, which keeps the decode of the read
+  // address, with its high fanout, out of the command unit's reply path. The
+  // command unit takes it in the cycle after the perform cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrn_rd_data  <= {DATA_BITS{1'b0}};
+      lrn_rd_error <= 1'b0;
+    end else begin
+      lrn_rd_data  <= lrn_rd_mux;
+      lrn_rd_error <= !lrn_mapped(cmd_lrn_rd_word);
+    end
+  end
+
   assign lrn_wr_error = !lrn_mapped(cmd_lrn_wr_word);
 
 endmodule

@@ -106,6 +106,7 @@ module dem_cmd_axil_formal (
   logic write_error;
   logic read_taken;
   logic [WORD_BITS-1:0] read_word;
+  logic read_performed;
   logic read_done;
   logic [31:0] read_data;
   logic read_error;
@@ -162,6 +163,7 @@ module dem_cmd_axil_formal (
       write_error <= 1'b0;
       read_taken <= 1'b0;
       read_word <= '0;
+      read_performed <= 1'b0;
       read_done <= 1'b0;
       read_data <= '0;
       read_error <= 1'b0;
@@ -190,12 +192,16 @@ module dem_cmd_axil_formal (
         read_word <= s_axil_araddr[11:2];
       end
       if (u_axil.cmd_rd_en) begin
+        read_performed <= 1'b1;
+      end
+      if (u_axil.cmd_rd_reply) begin
         read_done <= 1'b1;
         read_data <= cmd_rd_data;
         read_error <= cmd_rd_error;
       end
       if (r_fire) begin
         read_taken <= 1'b0;
+        read_performed <= 1'b0;
         read_done <= 1'b0;
       end
     end
@@ -236,9 +242,11 @@ module dem_cmd_axil_formal (
         assert (s_axil_bresp == (write_error ? RESP_SLVERR : RESP_OKAY));
       end
 
-      // One read at a time, performed once, answered with the data read
+      // One read at a time, performed once, answered with the data given in
+      // the cycle after the perform cycle
       assert (!(read_taken && s_axil_arready));
-      assert (u_axil.cmd_rd_en == (read_taken && !read_done));
+      assert (u_axil.cmd_rd_en == (read_taken && !read_performed));
+      assert (u_axil.cmd_rd_reply == (read_performed && !read_done));
       if (read_taken) begin
         assert (cmd_rd_word == read_word);
       end

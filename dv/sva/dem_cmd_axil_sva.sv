@@ -23,6 +23,7 @@ module dem_cmd_axil_sva (
     cmd_wr_data,
     cmd_wr_error,
     cmd_rd_en,
+    cmd_rd_reply,
     cmd_rd_word,
     cmd_rd_data,
     cmd_rd_error
@@ -57,6 +58,7 @@ module dem_cmd_axil_sva (
   input logic [DEM_AXI_DATA_BITS-1:0] cmd_wr_data;
   input logic cmd_wr_error;
   input logic cmd_rd_en;
+  input logic cmd_rd_reply;
   input logic [WORD_BITS-1:0] cmd_rd_word;
   input logic [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   input logic cmd_rd_error;
@@ -75,6 +77,7 @@ module dem_cmd_axil_sva (
   logic [WORD_BITS-1:0] taken_word;
   logic [DEM_AXI_DATA_BITS-1:0] taken_data;
   logic read_taken;
+  logic read_performed;
   logic read_done;
   logic read_error;
   logic [WORD_BITS-1:0] read_word;
@@ -95,6 +98,7 @@ module dem_cmd_axil_sva (
       taken_word <= '0;
       taken_data <= '0;
       read_taken <= 1'b0;
+      read_performed <= 1'b0;
       read_done <= 1'b0;
       read_error <= 1'b0;
       read_word <= '0;
@@ -122,12 +126,16 @@ module dem_cmd_axil_sva (
         read_word <= s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
       end
       if (cmd_rd_en) begin
+        read_performed <= 1'b1;
+      end
+      if (cmd_rd_reply) begin
         read_done <= 1'b1;
         read_error <= cmd_rd_error;
         read_data <= cmd_rd_data;
       end
       if (r_fire) begin
         read_taken <= 1'b0;
+        read_performed <= 1'b0;
         read_done <= 1'b0;
       end
     end
@@ -171,10 +179,15 @@ module dem_cmd_axil_sva (
 
   a_read_performed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_rd_en == (read_taken && !read_done));
+    cmd_rd_en == (read_taken && !read_performed));
+
+  a_read_replied_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_rd_reply == (read_performed && !read_done));
 
   a_read_as_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_rd_en |-> cmd_rd_word == read_word);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_rd_en || cmd_rd_reply |-> cmd_rd_word == read_word);
 
   a_r_for_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid == read_done);
@@ -216,6 +229,7 @@ bind dem_cmd_axil dem_cmd_axil_sva u_axil_sva (
     .cmd_wr_data(cmd_wr_data),
     .cmd_wr_error(cmd_wr_error),
     .cmd_rd_en(cmd_rd_en),
+    .cmd_rd_reply(cmd_rd_reply),
     .cmd_rd_word(cmd_rd_word),
     .cmd_rd_data(cmd_rd_data),
     .cmd_rd_error(cmd_rd_error)

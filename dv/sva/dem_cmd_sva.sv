@@ -317,7 +317,8 @@ module dem_cmd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_wr_en |=> s_axil_bvalid);
 
   a_read_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |=> !s_axil_rvalid ##1 s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_fire |=> !s_axil_rvalid ##1 !s_axil_rvalid ##1 s_axil_rvalid);
 
   a_b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -430,7 +431,7 @@ module dem_cmd_sva (
 
   a_learn_read_answer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_rd_en && rd_learn && DEM_LEARN != 0 |=> s_axil_rdata == $past(
+    cmd_rd_en && rd_learn && DEM_LEARN != 0 |=> ##1 s_axil_rdata == $past(
       lrn_rd_data
   ) && s_axil_rresp == ($past(
       lrn_rd_error
@@ -438,7 +439,7 @@ module dem_cmd_sva (
 
   a_learn_read_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_rd_en && rd_learn && DEM_LEARN == 0 |=> s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
+    cmd_rd_en && rd_learn && DEM_LEARN == 0 |=> ##1 s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
 
   // Meeting: a doorbell in the cycle a command leaves a full queue is refused,
   // answered with SLVERR, counted and flagged as an error
@@ -468,8 +469,8 @@ module dem_cmd_sva (
 
   a_meet_cpl_read_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_head && cmd_cpl_pop |=> s_axil_rdata == $past(
-      head_word
+    rd_head && cmd_cpl_pop |=> ##1 s_axil_rdata == $past(
+      head_word, 2
   ) && s_axil_rresp == RESP_OKAY);
 
   // CPL_WALK_SEQ is 0 for every completion but REHASH
