@@ -358,14 +358,14 @@ learn window and unmapped offsets of a write come from flops. This keeps
 the address decode out of the read data path and out of the carry chain of
 CNT_REFUSED.
 
-A read is performed in the cycle after its address is accepted, and the
-word it selects is registered in that cycle. The learn unit registers its
-own word from the same cycle, because its decode is driven by the read
-word address, which reaches over 200 loads. One cycle later the register
-file picks the learn word or its own and the slave registers the R
-response, so ``rvalid`` first rises in the third cycle after the address is
-accepted. The values are those of the perform cycle, as the specification
-requires, and the specification leaves the cycle of R free.
+The learn unit decodes the address of a read in the same way, from the
+accepted address, and holds its own selects. A read is performed in the
+cycle after its address is accepted, and both units register the word they
+select in that cycle. One cycle later the register file picks the learn
+word or its own and the slave registers the R response, so ``rvalid``
+first rises in the third cycle after the address is accepted. The values
+are those of the perform cycle, as the specification requires, and the
+specification leaves the cycle of R free.
 
 Reset
 -----

@@ -65,7 +65,8 @@ module dem_cmd (
     cmd_lrn_wr_data,
     cmd_lrn_wr_strb,
     lrn_wr_error,
-    cmd_lrn_rd_word,
+    cmd_lrn_ar_take,
+    cmd_lrn_ar_word,
     lrn_rd_data,
     lrn_rd_error,
     lrn_evt_level
@@ -149,7 +150,8 @@ module dem_cmd (
   output wire [DEM_AXI_DATA_BITS-1:0] cmd_lrn_wr_data;
   output wire [STRB_BITS-1:0] cmd_lrn_wr_strb;
   input wire lrn_wr_error;
-  output wire [WORD_BITS-1:0] cmd_lrn_rd_word;
+  output wire cmd_lrn_ar_take;
+  output wire [WORD_BITS-1:0] cmd_lrn_ar_word;
   input wire [DEM_AXI_DATA_BITS-1:0] lrn_rd_data;
   input wire lrn_rd_error;
   input wire [EVTQ_LEVEL_BITS-1:0] lrn_evt_level;
@@ -201,7 +203,6 @@ module dem_cmd (
   wire [DEM_AXI_DATA_BITS-1:0] cmd_wr_data;
   wire [STRB_BITS-1:0] cmd_wr_strb;
   wire cmd_wr_error;
-  wire [WORD_BITS-1:0] cmd_rd_word;
   wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_reply_data;
   wire cmd_rd_reply_error;
   wire cmd_ar_take;
@@ -322,7 +323,6 @@ module dem_cmd (
       .cmd_wr_data(cmd_wr_data),
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
-      .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_reply_data),
       .cmd_rd_error(cmd_rd_reply_error),
       .cmd_ar_take(cmd_ar_take),
@@ -340,7 +340,6 @@ module dem_cmd (
       .cmd_wr_data(cmd_wr_data),
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
-      .cmd_rd_word(cmd_rd_word),
       .cmd_rd_reply_data(cmd_rd_reply_data),
       .cmd_rd_reply_error(cmd_rd_reply_error),
       .cmd_ar_take(cmd_ar_take),
@@ -392,7 +391,8 @@ module dem_cmd (
       .cmd_lrn_wr_data(cmd_lrn_wr_data),
       .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
       .lrn_wr_error(lrn_wr_error),
-      .cmd_lrn_rd_word(cmd_lrn_rd_word),
+      .cmd_lrn_ar_take(cmd_lrn_ar_take),
+      .cmd_lrn_ar_word(cmd_lrn_ar_word),
       .lrn_rd_data(lrn_rd_data),
       .lrn_rd_error(lrn_rd_error),
       .lrn_evt_level(lrn_evt_level),

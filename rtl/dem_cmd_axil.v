@@ -29,7 +29,6 @@ module dem_cmd_axil (
     cmd_wr_data,
     cmd_wr_strb,
     cmd_wr_error,
-    cmd_rd_word,
     cmd_rd_data,
     cmd_rd_error,
     cmd_ar_take,
@@ -73,7 +72,6 @@ module dem_cmd_axil (
   output reg [DEM_AXI_DATA_BITS-1:0] cmd_wr_data;
   output reg [STRB_BITS-1:0] cmd_wr_strb;
   input wire cmd_wr_error;
-  output reg [WORD_BITS-1:0] cmd_rd_word;
   // read word and error, given in the cycle after the perform cycle
   input wire [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   input wire cmd_rd_error;
@@ -162,16 +160,12 @@ module dem_cmd_axil (
     if (!rst_n) begin
       cmd_rd_en     <= 1'b0;
       cmd_rd_reply  <= 1'b0;
-      cmd_rd_word   <= {WORD_BITS{1'b0}};
       s_axil_rvalid <= 1'b0;
       s_axil_rdata  <= {DEM_AXI_DATA_BITS{1'b0}};
       s_axil_rresp  <= RESP_OKAY;
     end else begin
       cmd_rd_en <= cmd_ar_fire;
       cmd_rd_reply <= cmd_rd_en;
-      if (cmd_ar_fire) begin
-        cmd_rd_word <= s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
-      end
       if (cmd_rd_reply) begin
         s_axil_rvalid <= 1'b1;
         s_axil_rdata  <= cmd_rd_data;

@@ -14,7 +14,6 @@ module dem_cmd_regs (
     cmd_wr_data,
     cmd_wr_strb,
     cmd_wr_error,
-    cmd_rd_word,
     cmd_rd_reply_data,
     cmd_rd_reply_error,
     cmd_ar_take,
@@ -66,7 +65,8 @@ module dem_cmd_regs (
     cmd_lrn_wr_data,
     cmd_lrn_wr_strb,
     lrn_wr_error,
-    cmd_lrn_rd_word,
+    cmd_lrn_ar_take,
+    cmd_lrn_ar_word,
     lrn_rd_data,
     lrn_rd_error,
     lrn_evt_level,
@@ -212,7 +212,6 @@ module dem_cmd_regs (
   input wire [DATA_BITS-1:0] cmd_wr_data;
   input wire [STRB_BITS-1:0] cmd_wr_strb;
   output wire cmd_wr_error;
-  input wire [WORD_BITS-1:0] cmd_rd_word;
   output wire [DATA_BITS-1:0] cmd_rd_reply_data;
   output wire cmd_rd_reply_error;
   input wire cmd_ar_take;
@@ -269,7 +268,8 @@ module dem_cmd_regs (
   output wire [DATA_BITS-1:0] cmd_lrn_wr_data;
   output wire [STRB_BITS-1:0] cmd_lrn_wr_strb;
   input wire lrn_wr_error;
-  output wire [WORD_BITS-1:0] cmd_lrn_rd_word;
+  output wire cmd_lrn_ar_take;
+  output wire [WORD_BITS-1:0] cmd_lrn_ar_word;
   input wire [DATA_BITS-1:0] lrn_rd_data;
   input wire lrn_rd_error;
   input wire [EVT_LEVEL_BITS-1:0] lrn_evt_level;
@@ -414,7 +414,8 @@ module dem_cmd_regs (
   assign cmd_lrn_wr_word = cmd_wr_word;
   assign cmd_lrn_wr_data = cmd_wr_data;
   assign cmd_lrn_wr_strb = cmd_wr_strb;
-  assign cmd_lrn_rd_word = cmd_rd_word;
+  assign cmd_lrn_ar_take = cmd_ar_take;
+  assign cmd_lrn_ar_word = cmd_ar_word;
   assign cmd_evt_pending = (LEARN_BUILT != 0) && (lrn_evt_level != {EVT_LEVEL_BITS{1'b0}});
 
   // Staged words, right-aligned and zero-padded to whole registers

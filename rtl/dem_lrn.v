@@ -29,7 +29,8 @@ module dem_lrn (
     cmd_lrn_wr_data,
     cmd_lrn_wr_strb,
     lrn_wr_error,
-    cmd_lrn_rd_word,
+    cmd_lrn_ar_take,
+    cmd_lrn_ar_word,
     lrn_rd_data,
     lrn_rd_error,
     lrn_evt_level
@@ -135,13 +136,15 @@ module dem_lrn (
   input wire upd_cpl_stash;
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   // register port. A write is answered in the cycle the command unit performs
-  // it, and a read in the cycle after.
+  // it. A read address is taken as it is accepted, and the read is answered
+  // in the cycle after it is performed.
   input wire cmd_lrn_wr_en;
   input wire [WORD_BITS-1:0] cmd_lrn_wr_word;
   input wire [DATA_BITS-1:0] cmd_lrn_wr_data;
   input wire [STRB_BITS-1:0] cmd_lrn_wr_strb;
   output wire lrn_wr_error;
-  input wire [WORD_BITS-1:0] cmd_lrn_rd_word;
+  input wire cmd_lrn_ar_take;
+  input wire [WORD_BITS-1:0] cmd_lrn_ar_word;
   output reg [DATA_BITS-1:0] lrn_rd_data;
   output reg lrn_rd_error;
   // event queue entries, for LEVELS and the interrupt
@@ -220,14 +223,22 @@ module dem_lrn (
   reg [DATA_BITS-1:0] lrn_info_word;
   reg [DATA_BITS-1:0] lrn_seq_word;
   reg [DATA_BITS-1:0] lrn_loc_word;
-  wire [DEM_AXI_ADDR_BITS-1:0] lrn_rd_offset;
+  wire [DEM_AXI_ADDR_BITS-1:0] lrn_ar_offset;
   wire [DEM_AXI_ADDR_BITS-1:0] lrn_wr_offset;
   wire lrn_wr_profiles;
   wire [PROFILE_BITS-1:0] lrn_wr_profile;
   wire [OFS_FIELD_BITS-1:0] lrn_wr_field;
-  wire lrn_rd_profiles;
-  wire [PROFILE_BITS-1:0] lrn_rd_profile;
-  wire [OFS_FIELD_BITS-1:0] lrn_rd_field;
+  wire lrn_ar_profiles;
+  wire [OFS_FIELD_BITS-1:0] lrn_ar_field;
+  reg lrn_rd_info;
+  reg lrn_rd_seq;
+  reg lrn_rd_loc;
+  reg lrn_rd_cam_drop;
+  reg lrn_rd_evt_drop;
+  reg lrn_rd_enable;
+  reg [DEM_ACTION_WORDS-1:0] lrn_rd_action;
+  reg [DEM_KEY_WORDS-1:0] lrn_rd_key;
+  reg [PROFILE_BITS-1:0] lrn_rd_profile;
   reg [DATA_BITS-1:0] lrn_rd_mux;
 
   integer profile;
@@ -518,46 +529,72 @@ module dem_lrn (
     lrn_loc_word[LOC_STASH_BIT] = lrn_evtq_shown[EV_STASH_BIT];
   end
 
-  // Read mux
-  assign lrn_rd_offset = {cmd_lrn_rd_word, 2'b00};
-  assign lrn_rd_profiles = (lrn_rd_offset[OFS_PAGE_LSB+:OFS_PAGE_BITS] == PAGE_PROFILES);
-  assign lrn_rd_profile = lrn_rd_offset[OFS_PROFILE_LSB+:PROFILE_BITS];
-  assign lrn_rd_field = lrn_rd_offset[OFS_FIELD_LSB+:OFS_FIELD_BITS];
+  // Read decode. The address is decoded as it is accepted, a cycle ahead of
+  // the read, so that the read mux is a flat AND-OR of registered selects.
+  assign lrn_ar_offset = {cmd_lrn_ar_word, 2'b00};
+  assign lrn_ar_profiles = (lrn_ar_offset[OFS_PAGE_LSB+:OFS_PAGE_BITS] == PAGE_PROFILES);
+  assign lrn_ar_field = lrn_ar_offset[OFS_FIELD_LSB+:OFS_FIELD_BITS];
 
-  always @(*) begin
-    case (lrn_rd_offset)
-      OFS_EVT_INFO: lrn_rd_mux = lrn_info_word;
-      OFS_EVT_SEQ: lrn_rd_mux = lrn_seq_word;
-      OFS_EVT_LOC: lrn_rd_mux = lrn_loc_word;
-      OFS_CNT_LRN_CAM_DROP: lrn_rd_mux = lrn_cnt_cam_drop;
-      OFS_CNT_LRN_EVT_DROP: lrn_rd_mux = lrn_cnt_evt_drop;
-      default: lrn_rd_mux = {DATA_BITS{1'b0}};
-    endcase
-    if (lrn_rd_profiles && (lrn_rd_field == FIELD_ENABLE)) begin
-      lrn_rd_mux[PROFILE_ENABLE_BIT] = lrn_profile_enable[lrn_rd_profile];
-    end
-    for (word = 0; word < DEM_ACTION_WORDS; word = word + 1) begin
-      if (lrn_rd_profiles && (lrn_rd_field == FIELD_ACTION + word[OFS_FIELD_BITS-1:0])) begin
-        lrn_rd_mux = lrn_action_words[lrn_rd_profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lrn_rd_info     <= 1'b0;
+      lrn_rd_seq      <= 1'b0;
+      lrn_rd_loc      <= 1'b0;
+      lrn_rd_cam_drop <= 1'b0;
+      lrn_rd_evt_drop <= 1'b0;
+      lrn_rd_enable   <= 1'b0;
+      lrn_rd_action   <= {DEM_ACTION_WORDS{1'b0}};
+      lrn_rd_key      <= {DEM_KEY_WORDS{1'b0}};
+      lrn_rd_profile  <= {PROFILE_BITS{1'b0}};
+      lrn_rd_error    <= 1'b0;
+    end else if (cmd_lrn_ar_take) begin
+      lrn_rd_info     <= (lrn_ar_offset == OFS_EVT_INFO);
+      lrn_rd_seq      <= (lrn_ar_offset == OFS_EVT_SEQ);
+      lrn_rd_loc      <= (lrn_ar_offset == OFS_EVT_LOC);
+      lrn_rd_cam_drop <= (lrn_ar_offset == OFS_CNT_LRN_CAM_DROP);
+      lrn_rd_evt_drop <= (lrn_ar_offset == OFS_CNT_LRN_EVT_DROP);
+      lrn_rd_enable   <= lrn_ar_profiles && (lrn_ar_field == FIELD_ENABLE);
+      for (word = 0; word < DEM_ACTION_WORDS; word = word + 1) begin
+        lrn_rd_action[word] <= lrn_ar_profiles &&
+            (lrn_ar_field == FIELD_ACTION + word[OFS_FIELD_BITS-1:0]);
       end
-    end
-    for (word = 0; word < DEM_KEY_WORDS; word = word + 1) begin
-      if (cmd_lrn_rd_word == WORD_EVT_KEY + word[WORD_BITS-1:0]) begin
-        lrn_rd_mux = lrn_evt_key_span[word*DATA_BITS+:DATA_BITS];
+      for (word = 0; word < DEM_KEY_WORDS; word = word + 1) begin
+        lrn_rd_key[word] <= (cmd_lrn_ar_word == WORD_EVT_KEY + word[WORD_BITS-1:0]);
       end
+      lrn_rd_profile <= lrn_ar_offset[OFS_PROFILE_LSB+:PROFILE_BITS];
+      lrn_rd_error   <= !lrn_mapped(cmd_lrn_ar_word);
     end
   end
 
-  // The word is registered every cycle, which keeps the decode of the read
-  // address, with its high fanout, out of the command unit's reply path. The
-  // command unit takes it in the cycle after the perform cycle.
+  // Read mux
+  always @(*) begin
+    lrn_rd_mux = {DATA_BITS{1'b0}};
+    lrn_rd_mux = lrn_rd_mux | (lrn_info_word & {DATA_BITS{lrn_rd_info}});
+    lrn_rd_mux = lrn_rd_mux | (lrn_seq_word & {DATA_BITS{lrn_rd_seq}});
+    lrn_rd_mux = lrn_rd_mux | (lrn_loc_word & {DATA_BITS{lrn_rd_loc}});
+    lrn_rd_mux = lrn_rd_mux | (lrn_cnt_cam_drop & {DATA_BITS{lrn_rd_cam_drop}});
+    lrn_rd_mux = lrn_rd_mux | (lrn_cnt_evt_drop & {DATA_BITS{lrn_rd_evt_drop}});
+    lrn_rd_mux[PROFILE_ENABLE_BIT] = lrn_rd_mux[PROFILE_ENABLE_BIT] |
+        (lrn_profile_enable[lrn_rd_profile] & lrn_rd_enable);
+    for (word = 0; word < DEM_ACTION_WORDS; word = word + 1) begin
+      lrn_rd_mux = lrn_rd_mux |
+          (lrn_action_words[lrn_rd_profile*ACTION_SPAN+word*DATA_BITS+:DATA_BITS] &
+          {DATA_BITS{lrn_rd_action[word]}});
+    end
+    for (word = 0; word < DEM_KEY_WORDS; word = word + 1) begin
+      lrn_rd_mux = lrn_rd_mux | (lrn_evt_key_span[word*DATA_BITS+:DATA_BITS] &
+          {DATA_BITS{lrn_rd_key[word]}});
+    end
+  end
+
+  // The word is registered every cycle, and the command unit takes it in the
+  // cycle after the perform cycle. The selects hold until the response is
+  // taken, since no read address is accepted before then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lrn_rd_data  <= {DATA_BITS{1'b0}};
-      lrn_rd_error <= 1'b0;
+      lrn_rd_data <= {DATA_BITS{1'b0}};
     end else begin
-      lrn_rd_data  <= lrn_rd_mux;
-      lrn_rd_error <= !lrn_mapped(cmd_lrn_rd_word);
+      lrn_rd_data <= lrn_rd_mux;
     end
   end
 

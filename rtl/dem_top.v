@@ -206,7 +206,8 @@ module dem_top (
   wire [TOP_REG_WORD_BITS-1:0] cmd_lrn_wr_word;
   wire [DEM_AXI_DATA_BITS-1:0] cmd_lrn_wr_data;
   wire [TOP_STRB_BITS-1:0] cmd_lrn_wr_strb;
-  wire [TOP_REG_WORD_BITS-1:0] cmd_lrn_rd_word;
+  wire cmd_lrn_ar_take;
+  wire [TOP_REG_WORD_BITS-1:0] cmd_lrn_ar_word;
 
   // Learn unit
   wire lrn_ins_valid;
@@ -626,7 +627,8 @@ module dem_top (
       .cmd_lrn_wr_data(cmd_lrn_wr_data),
       .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
       .lrn_wr_error(lrn_wr_error),
-      .cmd_lrn_rd_word(cmd_lrn_rd_word),
+      .cmd_lrn_ar_take(cmd_lrn_ar_take),
+      .cmd_lrn_ar_word(cmd_lrn_ar_word),
       .lrn_rd_data(lrn_rd_data),
       .lrn_rd_error(lrn_rd_error),
       .lrn_evt_level(lrn_evt_level)
@@ -678,7 +680,8 @@ module dem_top (
           .cmd_lrn_wr_data(cmd_lrn_wr_data),
           .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
           .lrn_wr_error(lrn_wr_error),
-          .cmd_lrn_rd_word(cmd_lrn_rd_word),
+          .cmd_lrn_ar_take(cmd_lrn_ar_take),
+          .cmd_lrn_ar_word(cmd_lrn_ar_word),
           .lrn_rd_data(lrn_rd_data),
           .lrn_rd_error(lrn_rd_error),
           .lrn_evt_level(lrn_evt_level)

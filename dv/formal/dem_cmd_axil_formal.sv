@@ -34,7 +34,10 @@ module dem_cmd_axil_formal (
   logic [WORD_BITS-1:0] cmd_wr_word;
   logic [31:0] cmd_wr_data;
   logic [3:0] cmd_wr_strb;
-  logic [WORD_BITS-1:0] cmd_rd_word;
+  logic cmd_ar_take;
+  logic [WORD_BITS-1:0] cmd_ar_word;
+  logic cmd_aw_take;
+  logic [WORD_BITS-1:0] cmd_aw_word;
 
   dem_cmd_axil u_axil (
       .clk(clk),
@@ -61,9 +64,12 @@ module dem_cmd_axil_formal (
       .cmd_wr_data(cmd_wr_data),
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
-      .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error)
+      .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word)
   );
 
   logic aw_fire;
@@ -105,7 +111,6 @@ module dem_cmd_axil_formal (
   logic write_done;
   logic write_error;
   logic read_taken;
-  logic [WORD_BITS-1:0] read_word;
   logic read_performed;
   logic read_done;
   logic [31:0] read_data;
@@ -162,7 +167,6 @@ module dem_cmd_axil_formal (
       write_done <= 1'b0;
       write_error <= 1'b0;
       read_taken <= 1'b0;
-      read_word <= '0;
       read_performed <= 1'b0;
       read_done <= 1'b0;
       read_data <= '0;
@@ -189,7 +193,6 @@ module dem_cmd_axil_formal (
 
       if (ar_fire) begin
         read_taken <= 1'b1;
-        read_word <= s_axil_araddr[11:2];
       end
       if (u_axil.cmd_rd_en) begin
         read_performed <= 1'b1;
@@ -247,8 +250,9 @@ module dem_cmd_axil_formal (
       assert (!(read_taken && s_axil_arready));
       assert (u_axil.cmd_rd_en == (read_taken && !read_performed));
       assert (u_axil.cmd_rd_reply == (read_performed && !read_done));
-      if (read_taken) begin
-        assert (cmd_rd_word == read_word);
+      assert (cmd_ar_take == ar_fire);
+      if (ar_fire) begin
+        assert (cmd_ar_word == s_axil_araddr[11:2]);
       end
       assert (s_axil_rvalid == read_done);
       if (s_axil_rvalid) begin

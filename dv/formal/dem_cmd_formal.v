@@ -66,7 +66,8 @@ module dem_cmd (
     cmd_lrn_wr_data,
     cmd_lrn_wr_strb,
     lrn_wr_error,
-    cmd_lrn_rd_word,
+    cmd_lrn_ar_take,
+    cmd_lrn_ar_word,
     lrn_rd_data,
     lrn_rd_error,
     lrn_evt_level
@@ -139,7 +140,8 @@ module dem_cmd (
   output wire [DEM_AXI_DATA_BITS-1:0] cmd_lrn_wr_data;
   output wire [STRB_BITS-1:0] cmd_lrn_wr_strb;
   input wire lrn_wr_error;
-  output wire [WORD_BITS-1:0] cmd_lrn_rd_word;
+  output wire cmd_lrn_ar_take;
+  output wire [WORD_BITS-1:0] cmd_lrn_ar_word;
   input wire [DEM_AXI_DATA_BITS-1:0] lrn_rd_data;
   input wire lrn_rd_error;
   input wire [EVTQ_LEVEL_BITS-1:0] lrn_evt_level;
@@ -211,6 +213,7 @@ module dem_cmd (
   assign cmd_lrn_wr_word = {WORD_BITS{1'b0}};
   assign cmd_lrn_wr_data = {DEM_AXI_DATA_BITS{1'b0}};
   assign cmd_lrn_wr_strb = {STRB_BITS{1'b0}};
-  assign cmd_lrn_rd_word = {WORD_BITS{1'b0}};
+  assign cmd_lrn_ar_take = 1'b0;
+  assign cmd_lrn_ar_word = {WORD_BITS{1'b0}};
 
 endmodule

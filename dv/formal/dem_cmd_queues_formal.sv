@@ -69,7 +69,8 @@ module dem_cmd_queues_formal (
   logic [9:0] cmd_lrn_wr_word;
   logic [31:0] cmd_lrn_wr_data;
   logic [3:0] cmd_lrn_wr_strb;
-  logic [9:0] cmd_lrn_rd_word;
+  logic cmd_lrn_ar_take;
+  logic [9:0] cmd_lrn_ar_word;
 
   dem_cmd u_cmd (
       .clk(clk),
@@ -133,7 +134,8 @@ module dem_cmd_queues_formal (
       .cmd_lrn_wr_data(cmd_lrn_wr_data),
       .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
       .lrn_wr_error(1'b0),
-      .cmd_lrn_rd_word(cmd_lrn_rd_word),
+      .cmd_lrn_ar_take(cmd_lrn_ar_take),
+      .cmd_lrn_ar_word(cmd_lrn_ar_word),
       .lrn_rd_data(lrn_rd_data),
       .lrn_rd_error(1'b0),
       .lrn_evt_level(5'd0)

@@ -20,7 +20,8 @@ module dem_lrn_queues_formal (
     input logic [9:0] cmd_lrn_wr_word,
     input logic [31:0] cmd_lrn_wr_data,
     input logic [3:0] cmd_lrn_wr_strb,
-    input logic [9:0] cmd_lrn_rd_word
+    input logic cmd_lrn_ar_take,
+    input logic [9:0] cmd_lrn_ar_word
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -61,7 +62,8 @@ module dem_lrn_queues_formal (
       .cmd_lrn_wr_data(cmd_lrn_wr_data),
       .cmd_lrn_wr_strb(cmd_lrn_wr_strb),
       .lrn_wr_error(lrn_wr_error),
-      .cmd_lrn_rd_word(cmd_lrn_rd_word),
+      .cmd_lrn_ar_take(cmd_lrn_ar_take),
+      .cmd_lrn_ar_word(cmd_lrn_ar_word),
       .lrn_rd_data(lrn_rd_data),
       .lrn_rd_error(lrn_rd_error),
       .lrn_evt_level(lrn_evt_level)

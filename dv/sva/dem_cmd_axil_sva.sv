@@ -24,9 +24,10 @@ module dem_cmd_axil_sva (
     cmd_wr_error,
     cmd_rd_en,
     cmd_rd_reply,
-    cmd_rd_word,
     cmd_rd_data,
-    cmd_rd_error
+    cmd_rd_error,
+    cmd_ar_take,
+    cmd_ar_word
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -59,9 +60,10 @@ module dem_cmd_axil_sva (
   input logic cmd_wr_error;
   input logic cmd_rd_en;
   input logic cmd_rd_reply;
-  input logic [WORD_BITS-1:0] cmd_rd_word;
   input logic [DEM_AXI_DATA_BITS-1:0] cmd_rd_data;
   input logic cmd_rd_error;
+  input logic cmd_ar_take;
+  input logic [WORD_BITS-1:0] cmd_ar_word;
 
   logic aw_fire;
   logic w_fire;
@@ -80,7 +82,6 @@ module dem_cmd_axil_sva (
   logic read_performed;
   logic read_done;
   logic read_error;
-  logic [WORD_BITS-1:0] read_word;
   logic [DEM_AXI_DATA_BITS-1:0] read_data;
 
   assign aw_fire = s_axil_awvalid && s_axil_awready;
@@ -101,7 +102,6 @@ module dem_cmd_axil_sva (
       read_performed <= 1'b0;
       read_done <= 1'b0;
       read_error <= 1'b0;
-      read_word <= '0;
       read_data <= '0;
     end else begin
       if (aw_fire) begin
@@ -123,7 +123,6 @@ module dem_cmd_axil_sva (
       end
       if (ar_fire) begin
         read_taken <= 1'b1;
-        read_word <= s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
       end
       if (cmd_rd_en) begin
         read_performed <= 1'b1;
@@ -187,7 +186,7 @@ module dem_cmd_axil_sva (
 
   a_read_as_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_rd_en || cmd_rd_reply |-> cmd_rd_word == read_word);
+    cmd_ar_take == ar_fire && (!ar_fire || cmd_ar_word == s_axil_araddr[DEM_AXI_ADDR_BITS-1:2]));
 
   a_r_for_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid == read_done);
@@ -230,7 +229,8 @@ bind dem_cmd_axil dem_cmd_axil_sva u_axil_sva (
     .cmd_wr_error(cmd_wr_error),
     .cmd_rd_en(cmd_rd_en),
     .cmd_rd_reply(cmd_rd_reply),
-    .cmd_rd_word(cmd_rd_word),
     .cmd_rd_data(cmd_rd_data),
-    .cmd_rd_error(cmd_rd_error)
+    .cmd_rd_error(cmd_rd_error),
+    .cmd_ar_take(cmd_ar_take),
+    .cmd_ar_word(cmd_ar_word)
 );

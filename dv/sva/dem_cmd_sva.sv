@@ -19,7 +19,7 @@ module dem_cmd_sva (
     cmd_wr_en,
     cmd_wr_word,
     cmd_rd_en,
-    cmd_rd_word,
+    cmd_ar_word,
     cmd_lrn_wr_en,
     lrn_wr_error,
     lrn_rd_data,
@@ -119,7 +119,7 @@ module dem_cmd_sva (
   input logic cmd_wr_en;
   input logic [WORD_BITS-1:0] cmd_wr_word;
   input logic cmd_rd_en;
-  input logic [WORD_BITS-1:0] cmd_rd_word;
+  input logic [WORD_BITS-1:0] cmd_ar_word;
   input logic cmd_lrn_wr_en;
   input logic lrn_wr_error;
   input logic [DEM_AXI_DATA_BITS-1:0] lrn_rd_data;
@@ -188,6 +188,7 @@ module dem_cmd_sva (
   logic r_open;
   logic [CPLQ_LEVEL_BITS+1:0] claimed;
   logic wr_learn;
+  logic [WORD_BITS-1:0] rd_word;
   logic rd_learn;
   logic [DEM_AXI_ADDR_BITS-1:0] wr_offset;
   logic [DEM_AXI_ADDR_BITS-1:0] rd_offset;
@@ -204,14 +205,14 @@ module dem_cmd_sva (
   assign ar_fire = s_axil_arvalid && s_axil_arready;
   assign r_fire = s_axil_rvalid && s_axil_rready;
   assign wr_learn = {cmd_wr_word, 2'b00} >= LEARN_FIRST && {cmd_wr_word, 2'b00} <= LEARN_LAST;
-  assign rd_learn = {cmd_rd_word, 2'b00} >= LEARN_FIRST && {cmd_rd_word, 2'b00} <= LEARN_LAST;
+  assign rd_learn = {rd_word, 2'b00} >= LEARN_FIRST && {rd_word, 2'b00} <= LEARN_LAST;
 
   assign claimed = (CPLQ_LEVEL_BITS + 2)'(cmd_cplq_level) + (CPLQ_LEVEL_BITS + 2)'(cmd_wait_op) +
       (CPLQ_LEVEL_BITS + 2)'(cmd_rehash_open) + (CPLQ_LEVEL_BITS + 2)'(cmd_rehash_walk);
 
   // Meeting requests
   assign wr_offset = {cmd_wr_word, 2'b00};
-  assign rd_offset = {cmd_rd_word, 2'b00};
+  assign rd_offset = {rd_word, 2'b00};
   assign doorbell_full = cmd_wr_en && wr_offset == OFS_DOORBELL && cmd_cmdq_full && cmd_cmdq_pop;
   assign error_write = cmd_wr_en && wr_offset == OFS_IRQ_STATUS && cmd_wr_strb[0] &&
       cmd_wr_data[IRQ_ERROR_BIT];
@@ -263,6 +264,7 @@ module dem_cmd_sva (
       aw_open <= 1'b0;
       w_open  <= 1'b0;
       r_open  <= 1'b0;
+      rd_word <= '0;
     end else begin
       if (aw_fire) begin
         aw_open <= 1'b1;
@@ -275,7 +277,8 @@ module dem_cmd_sva (
         w_open <= 1'b0;
       end
       if (ar_fire) begin
-        r_open <= 1'b1;
+        r_open  <= 1'b1;
+        rd_word <= cmd_ar_word;
       end else if (r_fire) begin
         r_open <= 1'b0;
       end
@@ -528,7 +531,7 @@ bind dem_cmd dem_cmd_sva u_cmd_sva (
     .cmd_wr_en(cmd_wr_en),
     .cmd_wr_word(cmd_wr_word),
     .cmd_rd_en(u_axil.cmd_rd_en),
-    .cmd_rd_word(cmd_rd_word),
+    .cmd_ar_word(cmd_ar_word),
     .cmd_lrn_wr_en(cmd_lrn_wr_en),
     .lrn_wr_error(lrn_wr_error),
     .lrn_rd_data(lrn_rd_data),
