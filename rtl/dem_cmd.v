@@ -196,6 +196,9 @@ module dem_cmd (
   localparam [DEM_DEGREE_BITS-1:0] DEGREE_MIN = DEM_MIN_DEGREE[DEM_DEGREE_BITS-1:0];
   localparam [DEM_DEGREE_BITS-1:0] DEGREE_MAX = DEM_CRC_BITS[DEM_DEGREE_BITS-1:0];
   localparam [CPLQ_LEVEL_BITS:0] CPLQ_LIMIT = DEM_CPLQ_DEPTH[CPLQ_LEVEL_BITS:0];
+  // entries a cycle can add to the claimed count: a push and two REHASH answers
+  localparam integer GAIN_BITS = 2;
+  localparam integer GAINS = 4;
 
   // AXI slave to register file
   wire cmd_wr_en;
@@ -264,10 +267,13 @@ module dem_cmd (
 
   // Issue
   reg cmd_table_ready;
-  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed;
-  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed_next;
+  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_kept;
+  wire [GAIN_BITS-1:0] cmd_cplq_gain;
+  reg [GAINS-1:0] cmd_room_at;
+  reg [GAINS-1:0] cmd_room_two_at;
   reg cmd_cpl_room;
   reg cmd_cpl_room_two;
+  integer gain;
   wire cmd_issue_base;
   wire cmd_issue_idle;
   wire cmd_issue_plain;
@@ -482,18 +488,22 @@ module dem_cmd (
   assign cmd_local_status = cmd_next_known ? DEM_ST_BADARG : DEM_ST_BADCMD;
 
   // Issue: a command starts only with a completion entry free beyond those
-  // held for REHASH answers still owed
-  assign cmd_cplq_claimed = {1'b0, cmd_cplq_level} + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} +
-      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
+  // held for REHASH answers still owed. The room flag is registered from the
+  // claimed count of the next cycle, because it gates the command handshake
+  // and with it the update engine's capture. That count is the queue level
+  // after the pop, plus the completion pushed and the REHASH answers owed in
+  // the next cycle. These three come late, behind the handshake, so they only
+  // pick one of the compares made on the level.
+  assign cmd_cplq_kept = {1'b0, cmd_cplq_level} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop};
+  assign cmd_cplq_gain = {1'b0, cmd_cplq_push} + {1'b0, cmd_rehash_open_next} +
+      {1'b0, cmd_rehash_walk_next};
 
-  // The room flag is registered from the count of the next cycle, because it
-  // gates the command handshake and with it the update engine's capture. The
-  // next count is this cycle's, plus the completion pushed and the REHASH
-  // answers newly owed, less the pop and the answers no longer owed.
-  assign cmd_cplq_claimed_next = cmd_cplq_claimed + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cplq_push} +
-      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open_next} +
-      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk_next} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop} -
-      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
+  always @(*) begin
+    for (gain = 0; gain < GAINS; gain = gain + 1) begin
+      cmd_room_at[gain] = (cmd_cplq_kept + gain[CPLQ_LEVEL_BITS:0] < CPLQ_LIMIT);
+      cmd_room_two_at[gain] = (cmd_cplq_kept + gain[CPLQ_LEVEL_BITS:0] < CPLQ_LIMIT - 1'b1);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,8 +512,8 @@ module dem_cmd (
       cmd_cpl_room_two <= 1'b1;
     end else begin
       cmd_table_ready  <= bkt_init_done && hash_ready;
-      cmd_cpl_room     <= (cmd_cplq_claimed_next < CPLQ_LIMIT);
-      cmd_cpl_room_two <= (cmd_cplq_claimed_next < CPLQ_LIMIT - 1'b1);
+      cmd_cpl_room     <= cmd_room_at[cmd_cplq_gain];
+      cmd_cpl_room_two <= cmd_room_two_at[cmd_cplq_gain];
     end
   end
 
@@ -595,9 +605,13 @@ module dem_cmd (
   assign cmd_upd_push  = cmd_cpl_for_wait || cmd_cpl_for_walk || cmd_open_resolved;
   assign cmd_cplq_push = cmd_upd_push || cmd_local_done;
 
+  // The entry is picked by upd_cpl_valid, which agrees with cmd_local_done
+  // in every cycle that pushes, since a local answer waits for a cycle without
+  // an engine completion. This keeps the wide data select off the command
+  // slice's handshake logic.
   always @(*) begin
     cmd_cplq_push_data = {CP_BITS{1'b0}};
-    if (cmd_local_done) begin
+    if (!upd_cpl_valid) begin
       cmd_cplq_push_data[CP_TAG_LSB+:DEM_TAG_BITS] = cmd_next_tag;
       cmd_cplq_push_data[CP_OPCODE_LSB+:DEM_OPCODE_BITS] = cmd_op_opcode;
       cmd_cplq_push_data[CP_STATUS_LSB+:DEM_STATUS_BITS] = cmd_local_status;
