@@ -267,6 +267,7 @@ module dem_cmd (
 
   // Issue
   reg cmd_table_ready;
+  wire [CPLQ_LEVEL_BITS:0] cmd_cplq_claimed;
   wire [CPLQ_LEVEL_BITS:0] cmd_cplq_kept;
   wire [GAIN_BITS-1:0] cmd_cplq_gain;
   reg [GAINS-1:0] cmd_room_at;
@@ -488,13 +489,18 @@ module dem_cmd (
   assign cmd_local_status = cmd_next_known ? DEM_ST_BADARG : DEM_ST_BADCMD;
 
   // Issue: a command starts only with a completion entry free beyond those
-  // held for REHASH answers still owed. The room flag is registered from the
-  // claimed count of the next cycle, because it gates the command handshake
-  // and with it the update engine's capture. That count is the queue level
-  // after the pop, plus the completion pushed and the REHASH answers owed in
-  // the next cycle. These three come late, behind the handshake, so they only
-  // pick one of the compares made on the level.
-  assign cmd_cplq_kept = {1'b0, cmd_cplq_level} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop};
+  // held for REHASH answers still owed
+  assign cmd_cplq_claimed = {1'b0, cmd_cplq_level} + {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} +
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
+
+  // The room flag is registered from the count of the next cycle, because it
+  // gates the command handshake and with it the update engine's capture. The
+  // next count is this cycle's, less the pop and the answers owed now, plus
+  // the completion pushed and the answers owed in the next cycle. Those last
+  // three come late, behind the handshake, so they only pick one of the
+  // compares made on the rest of the count.
+  assign cmd_cplq_kept = cmd_cplq_claimed - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_cpl_pop} -
+      {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_open} - {{CPLQ_LEVEL_BITS{1'b0}}, cmd_rehash_walk};
   assign cmd_cplq_gain = {1'b0, cmd_cplq_push} + {1'b0, cmd_rehash_open_next} +
       {1'b0, cmd_rehash_walk_next};
 
