@@ -34,7 +34,10 @@ module dem_cmd_axil_formal (
   logic [WORD_BITS-1:0] cmd_wr_word;
   logic [31:0] cmd_wr_data;
   logic [3:0] cmd_wr_strb;
-  logic [WORD_BITS-1:0] cmd_rd_word;
+  logic cmd_ar_take;
+  logic [WORD_BITS-1:0] cmd_ar_word;
+  logic cmd_aw_take;
+  logic [WORD_BITS-1:0] cmd_aw_word;
 
   dem_cmd_axil u_axil (
       .clk(clk),
@@ -61,9 +64,12 @@ module dem_cmd_axil_formal (
       .cmd_wr_data(cmd_wr_data),
       .cmd_wr_strb(cmd_wr_strb),
       .cmd_wr_error(cmd_wr_error),
-      .cmd_rd_word(cmd_rd_word),
       .cmd_rd_data(cmd_rd_data),
-      .cmd_rd_error(cmd_rd_error)
+      .cmd_rd_error(cmd_rd_error),
+      .cmd_ar_take(cmd_ar_take),
+      .cmd_ar_word(cmd_ar_word),
+      .cmd_aw_take(cmd_aw_take),
+      .cmd_aw_word(cmd_aw_word)
   );
 
   logic aw_fire;
@@ -105,7 +111,7 @@ module dem_cmd_axil_formal (
   logic write_done;
   logic write_error;
   logic read_taken;
-  logic [WORD_BITS-1:0] read_word;
+  logic read_performed;
   logic read_done;
   logic [31:0] read_data;
   logic read_error;
@@ -161,7 +167,7 @@ module dem_cmd_axil_formal (
       write_done <= 1'b0;
       write_error <= 1'b0;
       read_taken <= 1'b0;
-      read_word <= '0;
+      read_performed <= 1'b0;
       read_done <= 1'b0;
       read_data <= '0;
       read_error <= 1'b0;
@@ -187,15 +193,18 @@ module dem_cmd_axil_formal (
 
       if (ar_fire) begin
         read_taken <= 1'b1;
-        read_word <= s_axil_araddr[11:2];
       end
       if (u_axil.cmd_rd_en) begin
+        read_performed <= 1'b1;
+      end
+      if (u_axil.cmd_rd_reply) begin
         read_done <= 1'b1;
         read_data <= cmd_rd_data;
         read_error <= cmd_rd_error;
       end
       if (r_fire) begin
         read_taken <= 1'b0;
+        read_performed <= 1'b0;
         read_done <= 1'b0;
       end
     end
@@ -236,11 +245,14 @@ module dem_cmd_axil_formal (
         assert (s_axil_bresp == (write_error ? RESP_SLVERR : RESP_OKAY));
       end
 
-      // One read at a time, performed once, answered with the data read
+      // One read at a time, performed once, answered with the data given in
+      // the cycle after the perform cycle
       assert (!(read_taken && s_axil_arready));
-      assert (u_axil.cmd_rd_en == (read_taken && !read_done));
-      if (read_taken) begin
-        assert (cmd_rd_word == read_word);
+      assert (u_axil.cmd_rd_en == (read_taken && !read_performed));
+      assert (u_axil.cmd_rd_reply == (read_performed && !read_done));
+      assert (cmd_ar_take == ar_fire);
+      if (ar_fire) begin
+        assert (cmd_ar_word == s_axil_araddr[11:2]);
       end
       assert (s_axil_rvalid == read_done);
       if (s_axil_rvalid) begin
