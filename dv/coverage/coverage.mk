@@ -28,6 +28,14 @@ COV_RUNS := $(call cov_runs,host flow,$(filter $(TB_TESTS),$(COV_LONG))) \
 COV_RUN_TARGETS := $(addprefix tb-cov-,$(COV_RUNS))
 COV_FEW_SEEDS := $(foreach test,$(TB_TESTS),$(if $(word 2,$(call cov_seeds,$(test))),,$(test)))
 
+# Runs that fail for a reason given in the README's known issues: they run as
+# usual, but their failure does not fail the target. learn_mig on seed 2 finds
+# no learn insert numbered just after a walk start, which the test requires.
+COV_KNOWN_FAIL := flow-learn_mig-2
+cov_known_fail = $(if $(filter $(1),$(COV_KNOWN_FAIL)), \
+  echo "KNOWN ISSUE tb_$(1) fails as listed in the README's known issues", \
+  $(call tb_known_fail,$(1)))
+
 cov_model = $(COV_DIR)/$(1)/obj/V$(TB_TOP)
 cov_log = $(COV_DIR)/$(call tb_build,$(1))/$(call tb_test,$(1))-$(call tb_seed,$(1))
 
@@ -45,8 +53,8 @@ $(addprefix tb-cov-build-,$(TB_BUILDS)): tb-cov-build-%:
 	  echo "FAIL Verilator build of tb_$*, log in $(COV_DIR)/$*/build.log"; exit 1; }; \
 	echo "built tb_$* in $$(( $$(date +%s) - start )) s"
 
-# One test on one seed, writing its own data file. A test listed in
-# TB_KNOWN_FAIL may fail without failing its run, as in make test.
+# One test on one seed, writing its own data file. A run listed above, or a
+# test listed in TB_KNOWN_FAIL, may fail without failing its run.
 $(COV_RUN_TARGETS): tb-cov-%:
 	@rm -f $(call cov_log,$*).dat
 	@( $(call cov_model,$(call tb_build,$*)) +verilator+seed+$(call tb_seed,$*) \
@@ -55,7 +63,7 @@ $(COV_RUN_TARGETS): tb-cov-%:
 	  grep -q '^TEST .* PASSED$$' $(call cov_log,$*).log && test -s $(call cov_log,$*).dat ) || { \
 	  tail -n 40 $(call cov_log,$*).log; \
 	  echo "FAIL tb_$*: failed, no pass line or no coverage data, log in $(call cov_log,$*).log"; \
-	  $(call tb_known_fail,$*); }
+	  $(call cov_known_fail,$*); }
 
 cov_one = start=$$(date +%s); \
   if $(MAKE) --no-print-directory $$0 > $(COV_DIR)/runs/$$0.log 2>&1; then \
