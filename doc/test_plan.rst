@@ -13,11 +13,12 @@ invariants in every run. The hash generator also has a testbench of its
 own, which is not covered here.
 
 Every test runs in both builds in the simulator, on the fixed seeds listed
-in ``dv/tests/cases/seeds.txt``. Verilator runs each test on its first seed,
-except ``occupancy_dr4``, ``rehash_fill85_dr3`` and ``rehash_fill90_dr3``,
-which run in the simulator only. A run is named ``BUILD-TEST-SEED`` and
-started with ``make tb-sim-BUILD-TEST-SEED`` or
-``make tb-vlt-BUILD-TEST-SEED``.
+in ``dv/tests/cases/seeds.txt``. ``make coverage`` runs every test again in
+Verilator, instrumented, on those seeds and the extra ones in
+``dv/tests/cases/cov_seeds.txt``, so every test has at least two seeds there,
+the long ones included. A run is named ``BUILD-TEST-SEED`` and started with
+``make tb-sim-BUILD-TEST-SEED`` in the simulator or
+``make tb-cov-BUILD-TEST-SEED`` in Verilator.
 
 Stimulus
 --------
