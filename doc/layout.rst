@@ -211,17 +211,17 @@ Gate-level runs, measured by ``make gls`` (seed 1):
      - Completions checked
      - Cycles after reset with every control output known
    * - flow
-     - 357,692
+     - 357,620
      - ``smoke`` passed
-     - 2,024
+     - 2,101
      - 15
-     - 2,590 of 2,590
+     - 2,660 of 2,660
    * - host
-     - 158,959
+     - 158,510
      - ``smoke`` passed
-     - 1,491
+     - 1,600
      - 15
-     - 2,054 of 2,054
+     - 2,156 of 2,156
 
 Not run
 -------
