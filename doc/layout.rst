@@ -137,6 +137,10 @@ Both builds meet every sign-off rule at both corners. The figures below
 were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
 PNR_CORES=1``, run side by side on a machine shared with other jobs. Slacks
 are after extraction of the routed wires. Cells exclude taps and fillers.
+They were taken before the latest timing changes of the command unit (read
+word registered in the perform cycle, room compare) and the learn unit
+(read address decode), which have been through ``make gls`` but not yet
+through ``make pnr``.
 
 .. list-table::
    :header-rows: 1
