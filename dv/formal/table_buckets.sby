@@ -11,7 +11,7 @@ depth 56
 abc bmc3
 
 [script]
-read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_BUCKETS --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
+read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_BUCKETS --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_seq.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
 prep -top dem_table_formal
 memory_map
 opt_clean
@@ -28,6 +28,7 @@ dem_hash_formal.v
 ../../rtl/dem_key_stash.v
 ../../rtl/dem_key.v
 ../../rtl/dem_upd_sched.v
+../../rtl/dem_upd_seq.v
 ../../rtl/dem_upd_place.v
 ../../rtl/dem_upd_write.v
 ../../rtl/dem_upd_roles.v
