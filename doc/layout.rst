@@ -135,12 +135,10 @@ Results
 
 Both builds meet every sign-off rule at both corners. The figures below
 were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
-PNR_CORES=1``, run side by side on a machine shared with other jobs. Slacks
-are after extraction of the routed wires. Cells exclude taps and fillers.
-They were taken before the latest timing changes of the command unit (read
-word registered in the perform cycle, room compare) and the learn unit
-(read address decode), which have been through ``make gls`` but not yet
-through ``make pnr``.
+PNR_CORES=2``, run side by side on a machine shared with other jobs, on the
+RTL as it stands, so the equivalence check proves the routed netlists against
+it. Slacks are after extraction of the routed wires. Cells exclude taps and
+fillers.
 
 .. list-table::
    :header-rows: 1
@@ -149,14 +147,14 @@ through ``make pnr``.
      - Flow
      - Host
    * - Setup worst slack, WC / BC
-     - +215.4 ps / +865.6 ps
-     - +469.6 ps / +1,035.3 ps
+     - +200.5 ps / +897.5 ps
+     - +373.6 ps / +879.5 ps
    * - Setup TNS, WC / BC
      - 0 / 0
      - 0 / 0
    * - Hold worst slack, WC / BC
-     - +36.0 ps / +16.8 ps
-     - +41.5 ps / +18.7 ps
+     - +45.1 ps / +18.7 ps
+     - +27.9 ps / +15.8 ps
    * - Hold TNS, WC / BC
      - 0 / 0
      - 0 / 0
@@ -164,44 +162,38 @@ through ``make pnr``.
      - 0
      - 0
    * - Nets routed
-     - 422,444 of 422,444
-     - 179,056 of 179,056
+     - 422,527 of 422,527
+     - 179,096 of 179,096
    * - Standard cells
-     - 413,993
-     - 175,275
+     - 414,080
+     - 175,319
    * - Macros
      - 135
      - 55
    * - Design area (cells and macros)
-     - 144,004 um2
-     - 64,476 um2
+     - 144,085 um2
+     - 64,494 um2
    * - Core area
-     - 345,910 um2
-     - 156,332 um2
+     - 345,973 um2
+     - 156,353 um2
    * - Utilization
      - 41.6%
      - 41.2%
    * - Power at 450 MHz, WC / BC
-     - 224.0 mW / 251.0 mW
-     - 98.0 mW / 113.0 mW
-   * - Synthesis
-     - 88 s
-     - 65 s
+     - 223.0 mW / 249.0 mW
+     - 96.2 mW / 110.0 mW
    * - Layout, floorplan to final report
-     - 21 min on 3 cores
-     - 19 min on 1 core
+     - 15.8 min on 3 cores
+     - 8.9 min on 2 cores
    * - Equivalence of the routed netlist
-     - Equivalent, 9,789 points (144 outputs, 9,645 macro pins), 184 s
-     - Equivalent, 4,397 points (112 outputs, 4,285 macro pins), 131 s
+     - Equivalent, 135 macros compared at their pins
+     - Equivalent, 55 macros compared at their pins
 
-Most of the power is in the macros (81% in the flow build and 75% in the
-host build at WC). After placement the worst setup path of the flow build
-runs from a bucket memory's write data register to the macro (+271 ps).
-The key banks' read row select, which drives the read mux of a 320-bit word
-across four rows of macros, is close behind and depends on where the macros
-land. One earlier run left it at about -350 ps after
-placement, and repair at clock tree synthesis and global routing brought it
-back to positive slack.
+Most of the power is in the macros. In an earlier run of the flow build the
+key banks' read row select, which drives the read mux of a 320-bit word
+across four rows of macros, was at about -350 ps after placement, and repair
+at clock tree synthesis and global routing brought it back to positive
+slack, so its margin depends on where the macros land.
 
 Gate-level runs, measured by ``make gls`` (seed 1):
 
