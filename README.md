@@ -88,7 +88,7 @@ which runs, in order:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build, waivers in `lint/verilator.vlt`, each with its reason |
 | `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | The hash generator's testbench, the reference model's self-test, and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state |
+| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state |
 | `make coverage` | Every top-level test again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points |
 | `make formal` | The SymbiYosys jobs of `dv/formal` at the formal size (see `doc/formal.rst`) |
 | `make mutants` | The 60 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy of the RTL and run against the test or proof named for it |
