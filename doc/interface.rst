@@ -647,8 +647,9 @@ CPL_POP or EVT_POP acts whatever its strobes.
    * - 0x000
      - ID
      - RO
-     - 0x44454D01
-     - Block identifier and version
+     - 0x44454D10
+     - [31:8] block identifier 0x44454D ("DEM" in ASCII), [7:4] major
+       version, [3:0] minor version (1.0 in this release)
    * - 0x004
      - BUILD
      - RO

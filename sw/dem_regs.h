@@ -78,10 +78,18 @@
 #define DEM_REG_EVT_KEY(n) (0x440u + 4u * (n))
 #endif
 
-#define DEM_ID_VALUE 0x44454D01u
+#define DEM_ID_VALUE 0x44454D10u
 
 /* Fields: the mask is in place, so a field reads as (reg & MASK) >> SHIFT */
 #define DEM_FIELD(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)
+
+/* ID */
+#define DEM_ID_MINOR_SHIFT 0u
+#define DEM_ID_MINOR_MASK 0x0000000Fu
+#define DEM_ID_MAJOR_SHIFT 4u
+#define DEM_ID_MAJOR_MASK 0x000000F0u
+#define DEM_ID_BLOCK_SHIFT 8u
+#define DEM_ID_BLOCK_MASK 0xFFFFFF00u
 
 /* BUILD */
 #define DEM_BUILD_KEY_BITS_SHIFT 0u

@@ -2318,7 +2318,7 @@ package dem_env_pkg;
       end
       // Address bits [1:0] are ignored
       env.sw.read(REG_ID | 12'h3, value, resp);
-      dem_log::check(resp == AXI_OKAY && value == DEM_ID_VALUE, "errors: ID at offset 3 differs");
+      dem_log::check(resp == AXI_OKAY && value == TB_ID_VALUE, "errors: ID at offset 3 differs");
 
       // Byte strobes on read-write registers, all 0 after reset
       foreach (writable[i]) begin
@@ -2343,7 +2343,7 @@ package dem_env_pkg;
       env.sw.write_ok(REG_BUILD, 32'hFFFF_FFFF);
       env.sw.write_ok(REG_SEQ, 32'h0000_FFFF);
       env.sw.read_ok(REG_ID, value);
-      dem_log::check(value == DEM_ID_VALUE, $sformatf("errors: ID reads %h", value));
+      dem_log::check(value == TB_ID_VALUE, $sformatf("errors: ID reads %h", value));
       env.sw.read_ok(REG_BUILD, value);
       dem_log::check(value == BUILD_VALUE, $sformatf("errors: BUILD reads %h, expected %h", value,
           BUILD_VALUE));
@@ -2576,7 +2576,7 @@ package dem_env_pkg;
         dem_log::check(aw_edge == 3 && ar_edge == 3,
             $sformatf("reset: AXI ready first at edge %0d (AW) and %0d (AR) after rst_n rose",
             aw_edge, ar_edge));
-        dem_log::check(read_resp == AXI_OKAY && id_value == DEM_ID_VALUE,
+        dem_log::check(read_resp == AXI_OKAY && id_value == TB_ID_VALUE,
             $sformatf("reset: first read of ID answered %0d with %h", read_resp, id_value));
         dem_log::check(write_resp == AXI_OKAY, "reset: first write not OKAY");
 
@@ -2669,7 +2669,7 @@ package dem_env_pkg;
       foreach (addrs[i]) begin
         env.sw.read_ok(addrs[i], value);
         case (addrs[i])
-          REG_ID: expected = DEM_ID_VALUE;
+          REG_ID: expected = TB_ID_VALUE;
           REG_BUILD: expected = BUILD_VALUE;
           REG_GEOMETRY: expected = GEOMETRY_VALUE;
           REG_STATUS: expected = STATUS_RESET_VALUE;

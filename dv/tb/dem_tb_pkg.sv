@@ -4,6 +4,10 @@ package dem_tb_pkg;
   `include "dem_build.vh"
   `include "dem_defs.vh"
 
+  // ID register of release 1.0, taken from the interface specification
+  // rather than the RTL's include file
+  localparam bit [31:0] TB_ID_VALUE = 32'h4445_4d10;
+
   typedef bit [DEM_KEY_BITS-1:0] dem_key_t;
   typedef bit [DEM_ACTION_BITS-1:0] dem_action_t;
 

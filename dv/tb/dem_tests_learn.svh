@@ -786,7 +786,7 @@
 
     function bit [31:0] reset_value(bit [11:0] word);
       case (word)
-        REG_ID: return DEM_ID_VALUE;
+        REG_ID: return TB_ID_VALUE;
         REG_BUILD: return BUILD_VALUE;
         REG_GEOMETRY: return GEOMETRY_VALUE;
         REG_STATUS: return STATUS_RESET_VALUE | STATUS_TABLE_READY;
