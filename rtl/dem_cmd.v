@@ -74,8 +74,8 @@ module dem_cmd (
   `include "dem_build.vh"
   `include "dem_defs.vh"
 
-  localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
-  localparam integer STRB_BITS = DEM_AXI_DATA_BITS / 8;
+  localparam integer WORD_BITS = DEM_AXI_WORD_BITS;
+  localparam integer STRB_BITS = DEM_AXI_STRB_BITS;
   localparam integer EVTQ_LEVEL_BITS = $clog2(DEM_EVTQ_DEPTH + 1);
 
   input wire clk;
@@ -83,25 +83,25 @@ module dem_cmd (
   // AXI4-Lite slave
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [2:0] s_axil_awprot;
+  input wire [DEM_AXI_PROT_BITS-1:0] s_axil_awprot;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [DEM_AXI_DATA_BITS-1:0] s_axil_wdata;
-  input wire [DEM_AXI_DATA_BITS/8-1:0] s_axil_wstrb;
+  input wire [DEM_AXI_STRB_BITS-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output wire [1:0] s_axil_bresp;
+  output wire [DEM_AXI_RESP_BITS-1:0] s_axil_bresp;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_araddr;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [2:0] s_axil_arprot;
+  input wire [DEM_AXI_PROT_BITS-1:0] s_axil_arprot;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [DEM_AXI_DATA_BITS-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [DEM_AXI_RESP_BITS-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire cmd_irq;
@@ -129,7 +129,7 @@ module dem_cmd (
   input wire upd_cpl_stash;
   input wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   input wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
-  input wire [31:0] upd_cpl_moves;
+  input wire [DEM_MOVES_BITS-1:0] upd_cpl_moves;
   input wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   // status
   input wire bkt_init_done;
@@ -159,7 +159,6 @@ module dem_cmd (
   localparam integer CMDQ_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
   localparam integer CMDQ_FIFO_DEPTH = DEM_CMDQ_DEPTH - 1;
   localparam integer CPLQ_LEVEL_BITS = $clog2(DEM_CPLQ_DEPTH + 1);
-  localparam integer MOVES_BITS = 32;
 
   // Command queue entry
   localparam integer CQ_OPCODE_LSB = 0;
@@ -189,7 +188,7 @@ module dem_cmd (
   localparam integer CP_STASH_INDEX_LSB = CP_STASH_BIT + 1;
   localparam integer CP_ACTION_LSB = CP_STASH_INDEX_LSB + DEM_STASH_BITS;
   localparam integer CP_MOVES_LSB = CP_ACTION_LSB + DEM_ACTION_BITS;
-  localparam integer CP_WALK_SEQ_LSB = CP_MOVES_LSB + MOVES_BITS;
+  localparam integer CP_WALK_SEQ_LSB = CP_MOVES_LSB + DEM_MOVES_BITS;
   localparam integer CP_BITS = CP_WALK_SEQ_LSB + DEM_SEQ_BITS;
 
   localparam [DEM_WAY_BITS-1:0] WAY_LIMIT = DEM_WAYS[DEM_WAY_BITS-1:0];
@@ -381,7 +380,7 @@ module dem_cmd (
       .cmd_head_stash(cmd_cplq_shown[CP_STASH_BIT]),
       .cmd_head_stash_index(cmd_cplq_shown[CP_STASH_INDEX_LSB+:DEM_STASH_BITS]),
       .cmd_head_action(cmd_cplq_shown[CP_ACTION_LSB+:DEM_ACTION_BITS]),
-      .cmd_head_moves(cmd_cplq_shown[CP_MOVES_LSB+:MOVES_BITS]),
+      .cmd_head_moves(cmd_cplq_shown[CP_MOVES_LSB+:DEM_MOVES_BITS]),
       .cmd_head_walk_seq(cmd_cplq_shown[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS]),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),
@@ -640,7 +639,7 @@ module dem_cmd (
       cmd_cplq_push_data[CP_STASH_BIT] = upd_cpl_stash;
       cmd_cplq_push_data[CP_STASH_INDEX_LSB+:DEM_STASH_BITS] = upd_cpl_stash_index;
       cmd_cplq_push_data[CP_ACTION_LSB+:DEM_ACTION_BITS] = upd_cpl_action;
-      cmd_cplq_push_data[CP_MOVES_LSB+:MOVES_BITS] = upd_cpl_moves;
+      cmd_cplq_push_data[CP_MOVES_LSB+:DEM_MOVES_BITS] = upd_cpl_moves;
       if (!cmd_cpl_for_wait) begin
         cmd_cplq_push_data[CP_WALK_SEQ_LSB+:DEM_SEQ_BITS] = upd_cpl_walk_seq;
       end

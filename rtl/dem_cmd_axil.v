@@ -39,10 +39,10 @@ module dem_cmd_axil (
   `include "dem_build.vh"
   `include "dem_defs.vh"
 
-  localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
-  localparam integer STRB_BITS = DEM_AXI_DATA_BITS / 8;
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam integer WORD_BITS = DEM_AXI_WORD_BITS;
+  localparam integer STRB_BITS = DEM_AXI_STRB_BITS;
+  localparam [DEM_AXI_RESP_BITS-1:0] RESP_OKAY = 2'b00;
+  localparam [DEM_AXI_RESP_BITS-1:0] RESP_SLVERR = 2'b10;
 
   input wire clk;
   input wire rst_n;
@@ -57,13 +57,13 @@ module dem_cmd_axil (
   input wire [STRB_BITS-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output reg [1:0] s_axil_bresp;
+  output reg [DEM_AXI_RESP_BITS-1:0] s_axil_bresp;
   output reg s_axil_bvalid;
   input wire s_axil_bready;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output reg [DEM_AXI_DATA_BITS-1:0] s_axil_rdata;
-  output reg [1:0] s_axil_rresp;
+  output reg [DEM_AXI_RESP_BITS-1:0] s_axil_rresp;
   output reg s_axil_rvalid;
   input wire s_axil_rready;
   // register file
@@ -106,9 +106,9 @@ module dem_cmd_axil (
   assign cmd_r_fire = s_axil_rvalid && s_axil_rready;
 
   assign cmd_ar_take = cmd_ar_fire;
-  assign cmd_ar_word = s_axil_araddr[DEM_AXI_ADDR_BITS-1:2];
+  assign cmd_ar_word = s_axil_araddr[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
   assign cmd_aw_take = cmd_aw_fire;
-  assign cmd_aw_word = s_axil_awaddr[DEM_AXI_ADDR_BITS-1:2];
+  assign cmd_aw_word = s_axil_awaddr[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
 
   assign cmd_wr_start = (cmd_aw_fire || cmd_aw_held) && (cmd_w_fire || cmd_w_held) &&
       (cmd_aw_fire || cmd_w_fire);
@@ -124,7 +124,7 @@ module dem_cmd_axil (
     end else begin
       if (cmd_aw_fire) begin
         cmd_aw_held <= 1'b1;
-        cmd_wr_word <= s_axil_awaddr[DEM_AXI_ADDR_BITS-1:2];
+        cmd_wr_word <= s_axil_awaddr[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
       end else if (cmd_b_fire) begin
         cmd_aw_held <= 1'b0;
       end

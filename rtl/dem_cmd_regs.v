@@ -75,9 +75,10 @@ module dem_cmd_regs (
   `include "dem_build.vh"
   `include "dem_defs.vh"
 
-  localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
+  localparam integer WORD_BITS = DEM_AXI_WORD_BITS;
   localparam integer DATA_BITS = DEM_AXI_DATA_BITS;
-  localparam integer STRB_BITS = DATA_BITS / 8;
+  localparam integer STRB_BITS = DEM_AXI_STRB_BITS;
+  localparam integer LANE_BITS = DEM_AXI_LANE_BITS;
   localparam integer QUEUE_LEVEL_BITS = $clog2(DEM_CMDQ_DEPTH + 1);
   localparam integer CPL_LEVEL_BITS = $clog2(DEM_CPLQ_DEPTH + 1);
   localparam integer EVT_LEVEL_BITS = $clog2(DEM_EVTQ_DEPTH + 1);
@@ -115,21 +116,32 @@ module dem_cmd_regs (
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CPL_POP = 12'h21C;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_LEARN_FIRST = 12'h300;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_LEARN_LAST = 12'h4FF;
-  localparam [WORD_BITS-1:0] WORD_DESC_ACTION = OFS_DESC_ACTION[DEM_AXI_ADDR_BITS-1:2];
-  localparam [WORD_BITS-1:0] WORD_DESC_KEY = OFS_DESC_KEY[DEM_AXI_ADDR_BITS-1:2];
-  localparam [WORD_BITS-1:0] WORD_CPL_ACTION = OFS_CPL_ACTION[DEM_AXI_ADDR_BITS-1:2];
+  localparam [WORD_BITS-1:0] WORD_DESC_ACTION =
+      OFS_DESC_ACTION[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
+  localparam [WORD_BITS-1:0] WORD_DESC_KEY = OFS_DESC_KEY[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
+  localparam [WORD_BITS-1:0] WORD_CPL_ACTION =
+      OFS_CPL_ACTION[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
 
   // Field positions
   localparam integer BUILD_KEY_LSB = 0;
+  localparam integer BUILD_KEY_BITS = 10;
   localparam integer BUILD_ACTION_LSB = 10;
+  localparam integer BUILD_ACTION_BITS = 8;
   localparam integer BUILD_BUCKET_LSB = 18;
+  localparam integer BUILD_BUCKET_BITS = 4;
   localparam integer BUILD_WAYS_LSB = 22;
+  localparam integer BUILD_WAYS_BITS = 3;
   localparam integer BUILD_LEARN_BIT = 25;
   localparam integer BUILD_STASH_LSB = 26;
+  localparam integer BUILD_STASH_BITS = 6;
   localparam integer GEOMETRY_LATENCY_LSB = 0;
+  localparam integer GEOMETRY_LATENCY_BITS = 5;
   localparam integer GEOMETRY_CMDQ_LSB = 8;
+  localparam integer GEOMETRY_CMDQ_BITS = 4;
   localparam integer GEOMETRY_CPLQ_LSB = 12;
+  localparam integer GEOMETRY_CPLQ_BITS = 8;
   localparam integer GEOMETRY_EVTQ_LSB = 20;
+  localparam integer GEOMETRY_EVTQ_BITS = 8;
   localparam integer STATUS_READY_BIT = 0;
   localparam integer STATUS_BUSY_BIT = 1;
   localparam integer STATUS_SPARE_LSB = 4;
@@ -192,16 +204,16 @@ module dem_cmd_regs (
   localparam integer LEARN_BUILT = (DEM_LEARN != 0) ? 1 : 0;
   localparam integer EVTQ_BUILT_DEPTH = (DEM_LEARN != 0) ? DEM_EVTQ_DEPTH : 0;
 
-  localparam [9:0] BUILD_KEY = DEM_KEY_BITS[9:0];
-  localparam [7:0] BUILD_ACTION = DEM_ACTION_BITS[7:0];
-  localparam [3:0] BUILD_BUCKET = DEM_BUCKET_BITS[3:0];
-  localparam [2:0] BUILD_WAYS = DEM_WAYS[2:0];
+  localparam [BUILD_KEY_BITS-1:0] BUILD_KEY = DEM_KEY_BITS[BUILD_KEY_BITS-1:0];
+  localparam [BUILD_ACTION_BITS-1:0] BUILD_ACTION = DEM_ACTION_BITS[BUILD_ACTION_BITS-1:0];
+  localparam [BUILD_BUCKET_BITS-1:0] BUILD_BUCKET = DEM_BUCKET_BITS[BUILD_BUCKET_BITS-1:0];
+  localparam [BUILD_WAYS_BITS-1:0] BUILD_WAYS = DEM_WAYS[BUILD_WAYS_BITS-1:0];
   localparam [0:0] BUILD_LEARN = LEARN_BUILT[0:0];
-  localparam [5:0] BUILD_STASH = DEM_STASH_ENTRIES[5:0];
-  localparam [4:0] GEOMETRY_LATENCY = DEM_LATENCY[4:0];
-  localparam [3:0] GEOMETRY_CMDQ = DEM_CMDQ_DEPTH[3:0];
-  localparam [7:0] GEOMETRY_CPLQ = DEM_CPLQ_DEPTH[7:0];
-  localparam [7:0] GEOMETRY_EVTQ = EVTQ_BUILT_DEPTH[7:0];
+  localparam [BUILD_STASH_BITS-1:0] BUILD_STASH = DEM_STASH_ENTRIES[BUILD_STASH_BITS-1:0];
+  localparam [GEOMETRY_LATENCY_BITS-1:0] GEOMETRY_LATENCY = DEM_LATENCY[GEOMETRY_LATENCY_BITS-1:0];
+  localparam [GEOMETRY_CMDQ_BITS-1:0] GEOMETRY_CMDQ = DEM_CMDQ_DEPTH[GEOMETRY_CMDQ_BITS-1:0];
+  localparam [GEOMETRY_CPLQ_BITS-1:0] GEOMETRY_CPLQ = DEM_CPLQ_DEPTH[GEOMETRY_CPLQ_BITS-1:0];
+  localparam [GEOMETRY_EVTQ_BITS-1:0] GEOMETRY_EVTQ = EVTQ_BUILT_DEPTH[GEOMETRY_EVTQ_BITS-1:0];
   localparam [COUNT_BITS-1:0] COUNT_ONE = {{(COUNT_BITS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -249,7 +261,7 @@ module dem_cmd_regs (
   input wire cmd_head_stash;
   input wire [DEM_STASH_BITS-1:0] cmd_head_stash_index;
   input wire [DEM_ACTION_BITS-1:0] cmd_head_action;
-  input wire [31:0] cmd_head_moves;
+  input wire [DEM_MOVES_BITS-1:0] cmd_head_moves;
   input wire [DEM_SEQ_BITS-1:0] cmd_head_walk_seq;
   // status
   input wire bkt_init_done;
@@ -431,18 +443,18 @@ module dem_cmd_regs (
   // Composite register words
   always @(*) begin
     cmd_build_word = {DATA_BITS{1'b0}};
-    cmd_build_word[BUILD_KEY_LSB+:10] = BUILD_KEY;
-    cmd_build_word[BUILD_ACTION_LSB+:8] = BUILD_ACTION;
-    cmd_build_word[BUILD_BUCKET_LSB+:4] = BUILD_BUCKET;
-    cmd_build_word[BUILD_WAYS_LSB+:3] = BUILD_WAYS;
+    cmd_build_word[BUILD_KEY_LSB+:BUILD_KEY_BITS] = BUILD_KEY;
+    cmd_build_word[BUILD_ACTION_LSB+:BUILD_ACTION_BITS] = BUILD_ACTION;
+    cmd_build_word[BUILD_BUCKET_LSB+:BUILD_BUCKET_BITS] = BUILD_BUCKET;
+    cmd_build_word[BUILD_WAYS_LSB+:BUILD_WAYS_BITS] = BUILD_WAYS;
     cmd_build_word[BUILD_LEARN_BIT] = BUILD_LEARN;
-    cmd_build_word[BUILD_STASH_LSB+:6] = BUILD_STASH;
+    cmd_build_word[BUILD_STASH_LSB+:BUILD_STASH_BITS] = BUILD_STASH;
 
     cmd_geometry_word = {DATA_BITS{1'b0}};
-    cmd_geometry_word[GEOMETRY_LATENCY_LSB+:5] = GEOMETRY_LATENCY;
-    cmd_geometry_word[GEOMETRY_CMDQ_LSB+:4] = GEOMETRY_CMDQ;
-    cmd_geometry_word[GEOMETRY_CPLQ_LSB+:8] = GEOMETRY_CPLQ;
-    cmd_geometry_word[GEOMETRY_EVTQ_LSB+:8] = GEOMETRY_EVTQ;
+    cmd_geometry_word[GEOMETRY_LATENCY_LSB+:GEOMETRY_LATENCY_BITS] = GEOMETRY_LATENCY;
+    cmd_geometry_word[GEOMETRY_CMDQ_LSB+:GEOMETRY_CMDQ_BITS] = GEOMETRY_CMDQ;
+    cmd_geometry_word[GEOMETRY_CPLQ_LSB+:GEOMETRY_CPLQ_BITS] = GEOMETRY_CPLQ;
+    cmd_geometry_word[GEOMETRY_EVTQ_LSB+:GEOMETRY_EVTQ_BITS] = GEOMETRY_EVTQ;
 
     cmd_status_word = {DATA_BITS{1'b0}};
     cmd_status_word[STATUS_READY_BIT] = bkt_init_done && hash_ready;
@@ -607,7 +619,8 @@ module dem_cmd_regs (
       end
     end
     for (lane = 0; lane < STRB_BITS; lane = lane + 1) begin
-      cmd_wr_merged[lane*8+:8] = cmd_wr_strb[lane] ? cmd_wr_data[lane*8+:8] : cmd_wr_old[lane*8+:8];
+      cmd_wr_merged[lane*LANE_BITS+:LANE_BITS] = cmd_wr_strb[lane] ?
+          cmd_wr_data[lane*LANE_BITS+:LANE_BITS] : cmd_wr_old[lane*LANE_BITS+:LANE_BITS];
     end
   end
 

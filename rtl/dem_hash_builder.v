@@ -28,6 +28,7 @@ module dem_hash_builder (
   localparam integer STEP_BITS = 7;
   localparam integer SHIFT_BITS = 5;
   localparam integer CHUNK_INDEX_BITS = 6;
+  localparam integer BYTE_BIT_INDEX_BITS = 3;
 
   // Build steps
   localparam integer LAST_POWER = DEM_MATRIX_COLS - 1;
@@ -181,7 +182,7 @@ module dem_hash_builder (
   assign hash_chunk_hit = hash_step_power && (hash_step >= hash_degree) &&
       (hash_offset < CHUNK_COLS);
   assign hash_chunk_index = hash_cfg_reflect ? ~hash_offset[CHUNK_INDEX_BITS-1:0] :
-      {~hash_offset[5:3], hash_offset[2:0]};
+      {~hash_offset[CHUNK_INDEX_BITS-1:BYTE_BIT_INDEX_BITS], hash_offset[BYTE_BIT_INDEX_BITS-1:0]};
 
   genvar col;
   generate

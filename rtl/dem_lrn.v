@@ -38,9 +38,10 @@ module dem_lrn (
   `include "dem_build.vh"
   `include "dem_defs.vh"
 
-  localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
+  localparam integer WORD_BITS = DEM_AXI_WORD_BITS;
   localparam integer DATA_BITS = DEM_AXI_DATA_BITS;
-  localparam integer STRB_BITS = DATA_BITS / 8;
+  localparam integer STRB_BITS = DEM_AXI_STRB_BITS;
+  localparam integer LANE_BITS = DEM_AXI_LANE_BITS;
   localparam integer COUNT_BITS = 32;
   localparam integer INDEX_BITS = $clog2(DEM_LEARN_CAM_ENTRIES);
   localparam integer ORDER_LEVEL_BITS = $clog2(DEM_LEARN_CAM_ENTRIES + 1);
@@ -80,7 +81,7 @@ module dem_lrn (
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_CNT_LRN_EVT_DROP = 12'h410;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_EVT_POP = 12'h41C;
   localparam [DEM_AXI_ADDR_BITS-1:0] OFS_EVT_KEY = 12'h440;
-  localparam [WORD_BITS-1:0] WORD_EVT_KEY = OFS_EVT_KEY[DEM_AXI_ADDR_BITS-1:2];
+  localparam [WORD_BITS-1:0] WORD_EVT_KEY = OFS_EVT_KEY[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
 
   // Profile page: offset bits [7:4] give the profile and [3:2] the field,
   // its enable and then its default action words
@@ -467,8 +468,8 @@ module dem_lrn (
             (lrn_wr_field == FIELD_ACTION + word[OFS_FIELD_BITS-1:0])) begin
           for (lane = 0; lane < STRB_BITS; lane = lane + 1) begin
             if (cmd_lrn_wr_strb[lane]) begin
-              lrn_action_words_next[profile*ACTION_SPAN+word*DATA_BITS+lane*8+:8] =
-                  cmd_lrn_wr_data[lane*8+:8];
+              lrn_action_words_next[profile*ACTION_SPAN+word*DATA_BITS+lane*LANE_BITS+:LANE_BITS] =
+                  cmd_lrn_wr_data[lane*LANE_BITS+:LANE_BITS];
             end
           end
         end

@@ -35,7 +35,7 @@ module dem_mig (
   // walk end: old way empty, or paused for lack of room
   output wire mig_end_valid;
   output wire mig_end_paused;
-  output wire [31:0] mig_end_moves;
+  output wire [DEM_MOVES_BITS-1:0] mig_end_moves;
   // bucket the walk is at
   output wire [DEM_BUCKET_BITS-1:0] mig_bucket;
 
@@ -44,13 +44,12 @@ module dem_mig (
   localparam [WALK_BITS-1:0] WALK_REQUEST = 2'd1;
   localparam [WALK_BITS-1:0] WALK_WAIT = 2'd2;
 
-  localparam integer MOVES_BITS = 32;
   localparam integer LAST_BUCKET_INDEX = DEM_BUCKETS - 1;
   localparam [DEM_BUCKET_BITS-1:0] LAST_BUCKET = LAST_BUCKET_INDEX[DEM_BUCKET_BITS-1:0];
 
   reg [WALK_BITS-1:0] mig_walk_state;
   reg [DEM_BUCKET_BITS-1:0] mig_bucket_q;
-  reg [MOVES_BITS-1:0] mig_moves;
+  reg [DEM_MOVES_BITS-1:0] mig_moves;
   reg mig_end_valid_q;
   reg mig_end_paused_q;
 
@@ -107,10 +106,10 @@ module dem_mig (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mig_bucket_q <= {DEM_BUCKET_BITS{1'b0}};
-      mig_moves <= {MOVES_BITS{1'b0}};
+      mig_moves <= {DEM_MOVES_BITS{1'b0}};
     end else if (mig_walk_fresh) begin
       mig_bucket_q <= {DEM_BUCKET_BITS{1'b0}};
-      mig_moves <= {MOVES_BITS{1'b0}};
+      mig_moves <= {DEM_MOVES_BITS{1'b0}};
     end else begin
       if (mig_step_empty && !mig_walk_last) begin
         mig_bucket_q <= mig_bucket_q + 1'b1;

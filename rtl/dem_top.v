@@ -46,22 +46,22 @@ module dem_top (
   input wire clk;
   input wire rst_n;
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
-  input wire [2:0] s_axil_awprot;
+  input wire [DEM_AXI_PROT_BITS-1:0] s_axil_awprot;
   input wire s_axil_awvalid;
   output wire s_axil_awready;
   input wire [DEM_AXI_DATA_BITS-1:0] s_axil_wdata;
-  input wire [DEM_AXI_DATA_BITS/8-1:0] s_axil_wstrb;
+  input wire [DEM_AXI_STRB_BITS-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output wire [1:0] s_axil_bresp;
+  output wire [DEM_AXI_RESP_BITS-1:0] s_axil_bresp;
   output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_araddr;
-  input wire [2:0] s_axil_arprot;
+  input wire [DEM_AXI_PROT_BITS-1:0] s_axil_arprot;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
   output wire [DEM_AXI_DATA_BITS-1:0] s_axil_rdata;
-  output wire [1:0] s_axil_rresp;
+  output wire [DEM_AXI_RESP_BITS-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   input wire lkp_valid;
@@ -80,8 +80,8 @@ module dem_top (
   output wire irq;
 
   // Learn unit register window
-  localparam integer TOP_REG_WORD_BITS = DEM_AXI_ADDR_BITS - 2;
-  localparam integer TOP_STRB_BITS = DEM_AXI_DATA_BITS / 8;
+  localparam integer TOP_REG_WORD_BITS = DEM_AXI_WORD_BITS;
+  localparam integer TOP_STRB_BITS = DEM_AXI_STRB_BITS;
   localparam integer TOP_EVTQ_LEVEL_BITS = $clog2(DEM_EVTQ_DEPTH + 1);
 
   integer stage;
@@ -166,7 +166,7 @@ module dem_top (
   wire upd_cpl_stash;
   wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
-  wire [31:0] upd_cpl_moves;
+  wire [DEM_MOVES_BITS-1:0] upd_cpl_moves;
   wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
 
   // Update engine: migration, learning and status
@@ -220,7 +220,7 @@ module dem_top (
   wire [DEM_BUCKET_BITS-1:0] mig_move_bucket;
   wire mig_end_valid;
   wire mig_end_paused;
-  wire [31:0] mig_end_moves;
+  wire [DEM_MOVES_BITS-1:0] mig_end_moves;
   wire [DEM_BUCKET_BITS-1:0] mig_bucket;
 
   // Spine registers, indexed by stage

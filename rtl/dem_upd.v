@@ -202,7 +202,7 @@ module dem_upd (
   output wire upd_cpl_stash;
   output wire [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   output wire [DEM_ACTION_BITS-1:0] upd_cpl_action;
-  output wire [31:0] upd_cpl_moves;
+  output wire [DEM_MOVES_BITS-1:0] upd_cpl_moves;
   output wire [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   // migration engine
   output wire upd_mig_start;
@@ -214,7 +214,7 @@ module dem_upd (
   output wire [DEM_MOVE_BITS-1:0] upd_move_result;
   input wire mig_end_valid;
   input wire mig_end_paused;
-  input wire [31:0] mig_end_moves;
+  input wire [DEM_MOVES_BITS-1:0] mig_end_moves;
   // learn unit
   input wire lrn_ins_valid;
   output wire upd_ins_ready;
@@ -373,7 +373,7 @@ module dem_upd (
   wire upd_role_start;
   wire upd_role_resume;
   wire upd_end_paused;
-  wire [31:0] upd_end_moves;
+  wire [DEM_MOVES_BITS-1:0] upd_end_moves;
 
   wire upd_probe_release;
 

@@ -84,7 +84,7 @@ module dem_upd_cpl (
   input wire upd_res_next_stash;
   input wire [DEM_STASH_BITS-1:0] upd_res_next_stash_index;
   // walk end and start
-  input wire [31:0] upd_end_moves;
+  input wire [DEM_MOVES_BITS-1:0] upd_end_moves;
   input wire upd_role_start;
   input wire upd_role_resume;
   // learn entry release
@@ -102,7 +102,7 @@ module dem_upd_cpl (
   output reg upd_cpl_stash;
   output reg [DEM_STASH_BITS-1:0] upd_cpl_stash_index;
   output reg [DEM_ACTION_BITS-1:0] upd_cpl_action;
-  output reg [31:0] upd_cpl_moves;
+  output reg [DEM_MOVES_BITS-1:0] upd_cpl_moves;
   output reg [DEM_SEQ_BITS-1:0] upd_cpl_walk_seq;
   output reg upd_lrn_done;
   output wire upd_lrn_release;
@@ -164,7 +164,7 @@ module dem_upd_cpl (
       upd_cpl_stash <= 1'b0;
       upd_cpl_stash_index <= {DEM_STASH_BITS{1'b0}};
       upd_cpl_action <= {DEM_ACTION_BITS{1'b0}};
-      upd_cpl_moves <= 32'd0;
+      upd_cpl_moves <= {DEM_MOVES_BITS{1'b0}};
       upd_cpl_walk_seq <= {DEM_SEQ_BITS{1'b0}};
       upd_move_result <= DEM_MOVE_EMPTY;
       upd_seq <= {DEM_SEQ_BITS{1'b0}};
@@ -198,7 +198,7 @@ module dem_upd_cpl (
           upd_cpl_stash_index <= {DEM_STASH_BITS{1'b0}};
         end
         upd_cpl_action <= upd_fin_action ? key_action_s : {DEM_ACTION_BITS{1'b0}};
-        upd_cpl_moves <= upd_fin_end ? upd_end_moves : 32'd0;
+        upd_cpl_moves <= upd_fin_end ? upd_end_moves : {DEM_MOVES_BITS{1'b0}};
         upd_cpl_walk_seq <= upd_fin_end ? upd_walk_seq : {DEM_SEQ_BITS{1'b0}};
       end
 

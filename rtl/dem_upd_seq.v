@@ -129,7 +129,7 @@ module dem_upd_seq (
   input wire [DEM_BUCKET_BITS-1:0] mig_move_bucket;
   input wire mig_end_valid;
   input wire mig_end_paused;
-  input wire [31:0] mig_end_moves;
+  input wire [DEM_MOVES_BITS-1:0] mig_end_moves;
   input wire lrn_ins_valid;
   output wire upd_ins_ready;
   // hash configuration load
@@ -233,7 +233,7 @@ module dem_upd_seq (
   output reg upd_role_start;
   output reg upd_role_resume;
   output reg upd_end_paused;
-  output reg [31:0] upd_end_moves;
+  output reg [DEM_MOVES_BITS-1:0] upd_end_moves;
   // learn entry release at the last PROBE
   output wire upd_probe_release;
 
@@ -671,7 +671,7 @@ module dem_upd_seq (
       upd_stash_free_index <= {DEM_STASH_BITS{1'b0}};
       upd_end_pending <= 1'b0;
       upd_end_paused <= 1'b0;
-      upd_end_moves <= 32'd0;
+      upd_end_moves <= {DEM_MOVES_BITS{1'b0}};
     end else begin
       upd_state <= upd_state_next;
       upd_phase <= upd_phase_next;

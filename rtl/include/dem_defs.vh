@@ -83,6 +83,9 @@ localparam [DEM_MOVE_BITS-1:0] DEM_MOVE_EMPTY = 2'd0;
 localparam [DEM_MOVE_BITS-1:0] DEM_MOVE_DONE = 2'd1;
 localparam [DEM_MOVE_BITS-1:0] DEM_MOVE_NOROOM = 2'd2;
 
+// Move count of a walk, as CPL_MOVES shows it
+localparam integer DEM_MOVES_BITS = 32;
+
 // Slot scheduler: a taken slot is followed by at least this many lookup cycles
 localparam integer DEM_SLOT_GAP = 15;
 
@@ -96,6 +99,12 @@ localparam integer DEM_PROFILES = 16;
 // Register interface
 localparam integer DEM_AXI_ADDR_BITS = 12;
 localparam integer DEM_AXI_DATA_BITS = 32;
+localparam integer DEM_AXI_LANE_BITS = 8;
+localparam integer DEM_AXI_STRB_BITS = DEM_AXI_DATA_BITS / DEM_AXI_LANE_BITS;
+localparam integer DEM_AXI_OFFSET_BITS = $clog2(DEM_AXI_STRB_BITS);
+localparam integer DEM_AXI_WORD_BITS = DEM_AXI_ADDR_BITS - DEM_AXI_OFFSET_BITS;
+localparam integer DEM_AXI_PROT_BITS = 3;
+localparam integer DEM_AXI_RESP_BITS = 2;
 localparam integer DEM_KEY_WORDS = (DEM_KEY_BITS + 31) / 32;
 localparam integer DEM_ACTION_WORDS = (DEM_ACTION_BITS + 31) / 32;
 localparam [23:0] DEM_ID_BLOCK = 24'h44_454d;
