@@ -100,8 +100,9 @@ module dem_bkt (
   wire [DEM_WAYS-1:0] bkt_kb_read_m;
   wire [DEM_WAYS*DEM_KB_ADDR_BITS-1:0] bkt_kb_addr_m;
 
-  // Init sweep, started on the first edge after reset releases so that no
-  // memory is accessed while reset is asserted
+  // Init sweep
+  // We start the sweep on the first edge after reset releases, to keep every
+  // memory idle while reset is asserted.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bkt_sweep_run <= 1'b0;

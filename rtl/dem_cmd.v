@@ -1,5 +1,5 @@
 // Command unit. Software stages a descriptor in registers and rings the
-// doorbell, which queues it; the head of the command queue is checked here and
+// doorbell, which queues it. The head of the command queue is checked here and
 // either answered at once (BADCMD, BADARG) or handed to the update engine,
 // one at a time. Every completion goes into the completion queue, which keeps
 // an entry in reserve for each REHASH whose answer is still owed.
@@ -80,7 +80,7 @@ module dem_cmd (
 
   input wire clk;
   input wire rst_n;
-  // AXI4-Lite slave
+  // AXI4-Lite slave, protection bits unused
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DEM_AXI_PROT_BITS-1:0] s_axil_awprot;

@@ -46,7 +46,8 @@ module dem_cmd_axil (
 
   input wire clk;
   input wire rst_n;
-  // AXI4-Lite slave; address bits [1:0] select a byte and are ignored
+  // AXI4-Lite slave. The byte offset bits of the addresses are ignored,
+  // because every register is a whole word.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_araddr;

@@ -1,11 +1,10 @@
-// Register file of the command unit. A write performed by the AXI slave
-// updates the staging registers, the interrupt enables or the error bit, or
-// turns into a doorbell or a completion pop. A read word is selected and
-// registered in the cycle the read is performed and given to the slave in the
-// next. In the flow build, writes to the learn window are passed to the learn
-// unit, which answers in the same cycle, and reads of it take the word that
-// the learn unit registered. The lookup counters and the interrupt flop also
-// live here.
+// Register file of the command unit, with the lookup counters and the
+// interrupt flop. A write performed by the AXI slave updates the staging
+// registers, the interrupt enables or the error bit, or turns into a doorbell
+// or a completion pop. A read word is selected and registered in the cycle the
+// read is performed and given to the slave in the next. In the flow build,
+// writes to the learn window are passed to the learn unit, which answers in
+// the same cycle, and reads of it take the word that the learn unit registered.
 module dem_cmd_regs (
     clk,
     rst_n,
@@ -274,7 +273,7 @@ module dem_cmd_regs (
   input wire [DEM_STASH_COUNT_BITS-1:0] key_stash_count;
   input wire top_res_valid_o;
   input wire top_res_hit_o;
-  // learn unit registers and event queue level; unused in the host build
+  // learn unit registers and event queue level, unused in the host build
   output wire cmd_lrn_wr_en;
   output wire [WORD_BITS-1:0] cmd_lrn_wr_word;
   output wire [DATA_BITS-1:0] cmd_lrn_wr_data;

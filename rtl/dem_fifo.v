@@ -35,8 +35,8 @@ module dem_fifo #(
   integer write_entry;
   integer read_entry;
 
-  // Illegal requests are dropped here so the pointers stay consistent; the
-  // bound checker reports them.
+  // A push to a full FIFO or a pop from an empty one is dropped to keep the
+  // pointers consistent. The bound checker reports both.
   assign fifo_do_pop  = fifo_pop && !fifo_empty;
   assign fifo_do_push = fifo_push && (!fifo_full || fifo_do_pop);
 

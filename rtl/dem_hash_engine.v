@@ -29,8 +29,8 @@ module dem_hash_engine (
 
   localparam integer ROWS_USED = (DEM_CHUNKS > 1) ? DEM_CRC_BITS : DEM_MIN_DEGREE;
 
-  // Matrix held by rows, row r at [r*96 +: 96], so each tree reads its row
-  // directly; the builder writes one column at a time
+  // Matrix held by rows, so each tree reads its row directly and the builder
+  // writes one column at a time
   reg [ROWS_USED*DEM_MATRIX_COLS-1:0] hash_rows;
   wire [DEM_MIN_DEGREE-1:0] hash_crc;
 

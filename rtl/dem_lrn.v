@@ -1,6 +1,6 @@
 // Learn unit of the flow build. A lookup that misses under a learn-enabled tag
 // profile is compared with the pending keys at _s, and in the _o cycle a new
-// key takes the lowest free CAM entry; the entry allocated in the cycle before
+// key takes the lowest free CAM entry. The entry allocated in the cycle before
 // is covered by a bypass compare. Pending keys go to the update engine as
 // INSERTs in allocation order, one at a time and each only with an event entry
 // reserved, and the outcome of every insert is posted to the event queue.
@@ -387,7 +387,7 @@ module dem_lrn (
     end
   end
 
-  // Event queue; a done insert writes the entry it reserved
+  // Event queue, written by a done insert into the entry it reserved
   assign lrn_evtq_push_data[EV_STATUS_LSB+:DEM_STATUS_BITS] = upd_cpl_status;
   assign lrn_evtq_push_data[EV_PROFILE_LSB+:PROFILE_BITS] = lrn_ins_profile;
   assign lrn_evtq_push_data[EV_SEQ_LSB+:DEM_SEQ_BITS] = upd_cpl_seq;

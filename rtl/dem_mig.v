@@ -23,7 +23,7 @@ module dem_mig (
 
   input wire clk;
   input wire rst_n;
-  // walk start (REHASH accepted); resume continues a paused walk at its bucket
+  // walk start, or resume of a paused walk at its bucket
   input wire upd_mig_start;
   input wire upd_mig_resume;
   // move steps

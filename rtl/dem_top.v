@@ -45,6 +45,7 @@ module dem_top (
 
   input wire clk;
   input wire rst_n;
+  // AXI4-Lite slave
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
   input wire [DEM_AXI_PROT_BITS-1:0] s_axil_awprot;
   input wire s_axil_awvalid;
@@ -64,10 +65,12 @@ module dem_top (
   output wire [DEM_AXI_RESP_BITS-1:0] s_axil_rresp;
   output wire s_axil_rvalid;
   input wire s_axil_rready;
+  // lookup port
   input wire lkp_valid;
   output wire lkp_ready;
   input wire [DEM_KEY_BITS-1:0] lkp_key;
   input wire [DEM_TAG_BITS-1:0] lkp_tag;
+  // result port
   output wire res_valid;
   output wire res_hit;
   output wire [DEM_ACTION_BITS-1:0] res_action;
@@ -77,6 +80,7 @@ module dem_top (
   output wire res_stash;
   output wire [DEM_STASH_BITS-1:0] res_stash_index;
   output wire [DEM_TAG_BITS-1:0] res_tag;
+  // interrupt
   output wire irq;
 
   // Learn unit register window
@@ -606,8 +610,6 @@ module dem_top (
       .upd_cpl_stash_index(upd_cpl_stash_index),
       .upd_cpl_action(upd_cpl_action),
       .upd_cpl_moves(upd_cpl_moves),
-      // The update engine does not report the walk's sequence number yet, so
-      // CPL_WALK_SEQ reads 0 for every completion.
       .upd_cpl_walk_seq(upd_cpl_walk_seq),
       .bkt_init_done(bkt_init_done),
       .hash_ready(hash_ready),

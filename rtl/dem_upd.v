@@ -114,7 +114,8 @@ module dem_upd (
   // table state
   input wire bkt_init_done;
   input wire hash_ready;
-  // slot scheduler: lookup ready (a flop) and the engine's slot, offered only while upd_lkp_ready is low
+  // slot scheduler: lookup ready (a flop) and the engine's slot, offered only
+  // while upd_lkp_ready is low
   output wire upd_lkp_ready;
   output wire [DEM_KIND_BITS-1:0] upd_slot_kind;
   output wire [DEM_KEY_BITS-1:0] upd_slot_key;
@@ -191,7 +192,7 @@ module dem_upd (
   input wire [DEM_CRC_BITS-1:0] cmd_op_poly;
   input wire [DEM_CRC_BITS-1:0] cmd_op_init;
   input wire [DEM_CRC_BITS-1:0] cmd_op_xorout;
-  // results: upd_cpl_valid for a command, upd_lrn_done for a learn insert; fields shared
+  // results, shared by commands (upd_cpl_valid) and learn inserts (upd_lrn_done)
   output wire upd_cpl_valid;
   output wire upd_cpl_rehash;
   output wire [DEM_STATUS_BITS-1:0] upd_cpl_status;
@@ -247,6 +248,7 @@ module dem_upd (
     end
   endfunction
 
+  // Lowest set bit of a slot vector
   function [DEM_SLOT_BITS-1:0] lowest_slot;
     input [DEM_SLOTS-1:0] slots;
     integer slot;

@@ -1,4 +1,4 @@
-// Shared widths, codes and pipeline stage table; include after dem_build.vh
+// Shared widths, codes and pipeline stages, included after dem_build.vh
 
 // Table geometry
 localparam integer DEM_SLOTS = 4;
