@@ -93,13 +93,13 @@ module dem_upd_place (
   reg [DEM_SLOT_BITS-1:0] upd_best_slot;
   reg [DEM_BW_BITS-1:0] upd_best_word;
 
-  reg [DEM_BW_BITS-1:0] word;
-  reg [DEM_SLOTS-1:0] valid;
-  reg [DEM_OCC_BITS-1:0] occ;
-  reg [DEM_SLOT_BITS-1:0] slot_index;
-  reg [DEM_SLOT_BITS-1:0] victim_slot;
-  reg [DEM_OCC_BITS-1:0] occ_way;
-  reg [DEM_OCC_BITS-1:0] occ_other;
+  reg [DEM_BW_BITS-1:0] upd_way_word;
+  reg [DEM_SLOTS-1:0] upd_way_valid;
+  reg [DEM_OCC_BITS-1:0] upd_way_occ;
+  reg [DEM_SLOT_BITS-1:0] upd_way_free_slot;
+  reg [DEM_SLOT_BITS-1:0] upd_victim_slot;
+  reg [DEM_OCC_BITS-1:0] upd_occ_way;
+  reg [DEM_OCC_BITS-1:0] upd_occ_other;
 
   integer way;
   integer other;
@@ -146,9 +146,9 @@ module dem_upd_place (
   always @(*) begin
     upd_replace_word = bkt_word_d;
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
-      victim_slot = bkt_kb_addr_d[way*DEM_KB_ADDR_BITS+:DEM_SLOT_BITS];
+      upd_victim_slot = bkt_kb_addr_d[way*DEM_KB_ADDR_BITS+:DEM_SLOT_BITS];
       for (slot = 0; slot < DEM_SLOTS; slot = slot + 1) begin
-        if (victim_slot == slot[DEM_SLOT_BITS-1:0]) begin
+        if (upd_victim_slot == slot[DEM_SLOT_BITS-1:0]) begin
           upd_replace_word[way*DEM_BW_BITS+DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] =
               bkt_digest_d[way*DEM_DIGEST_BITS+:DEM_DIGEST_BITS];
         end
@@ -159,29 +159,29 @@ module dem_upd_place (
   // Eligibility, free slot and insert word per way
   always @(*) begin
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
-      word = upd_probe_word[way*DEM_BW_BITS+:DEM_BW_BITS];
-      valid = word[DEM_BW_VALID_LSB+:DEM_SLOTS];
-      occ = word[DEM_BW_OCC_LSB+:DEM_OCC_BITS];
+      upd_way_word = upd_probe_word[way*DEM_BW_BITS+:DEM_BW_BITS];
+      upd_way_valid = upd_way_word[DEM_BW_VALID_LSB+:DEM_SLOTS];
+      upd_way_occ = upd_way_word[DEM_BW_OCC_LSB+:DEM_OCC_BITS];
 
-      slot_index = {DEM_SLOT_BITS{1'b0}};
+      upd_way_free_slot = {DEM_SLOT_BITS{1'b0}};
       for (slot = DEM_SLOTS - 1; slot >= 0; slot = slot - 1) begin
-        if (!valid[slot]) begin
-          slot_index = slot[DEM_SLOT_BITS-1:0];
+        if (!upd_way_valid[slot]) begin
+          upd_way_free_slot = slot[DEM_SLOT_BITS-1:0];
         end
       end
 
       for (slot = 0; slot < DEM_SLOTS; slot = slot + 1) begin
-        if (slot_index == slot[DEM_SLOT_BITS-1:0]) begin
-          word[DEM_BW_VALID_LSB+slot] = 1'b1;
-          word[DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] =
+        if (upd_way_free_slot == slot[DEM_SLOT_BITS-1:0]) begin
+          upd_way_word[DEM_BW_VALID_LSB+slot] = 1'b1;
+          upd_way_word[DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] =
               upd_cap_digest[way*DEM_DIGEST_BITS+:DEM_DIGEST_BITS];
         end
       end
-      word[DEM_BW_OCC_LSB+:DEM_OCC_BITS] = occ + 1'b1;
+      upd_way_word[DEM_BW_OCC_LSB+:DEM_OCC_BITS] = upd_way_occ + 1'b1;
 
-      upd_eligible_next[way] = upd_cap_cand[way] && !upd_cap_match[way] && (occ < OCC_FULL);
-      upd_free_slot_next[way*DEM_SLOT_BITS+:DEM_SLOT_BITS] = slot_index;
-      upd_insert_word_next[way*DEM_BW_BITS+:DEM_BW_BITS] = word;
+      upd_eligible_next[way] = upd_cap_cand[way] && !upd_cap_match[way] && (upd_way_occ < OCC_FULL);
+      upd_free_slot_next[way*DEM_SLOT_BITS+:DEM_SLOT_BITS] = upd_way_free_slot;
+      upd_insert_word_next[way*DEM_BW_BITS+:DEM_BW_BITS] = upd_way_word;
     end
   end
 
@@ -207,11 +207,12 @@ module dem_upd_place (
   always @(*) begin
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
       upd_best[way] = upd_eligible[way];
-      occ_way = upd_occ[way*DEM_OCC_BITS+:DEM_OCC_BITS];
+      upd_occ_way   = upd_occ[way*DEM_OCC_BITS+:DEM_OCC_BITS];
       for (other = 0; other < DEM_WAYS; other = other + 1) begin
-        occ_other = upd_occ[other*DEM_OCC_BITS+:DEM_OCC_BITS];
+        upd_occ_other = upd_occ[other*DEM_OCC_BITS+:DEM_OCC_BITS];
         if ((other != way) && upd_eligible[other] &&
-            ((occ_other < occ_way) || ((occ_other == occ_way) && (other < way)))) begin
+            ((upd_occ_other < upd_occ_way) ||
+             ((upd_occ_other == upd_occ_way) && (other < way)))) begin
           upd_best[way] = 1'b0;
         end
       end
