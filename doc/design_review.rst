@@ -1,12 +1,17 @@
 Design review
 =============
 
-Each finding below is a fault in the plan, shown by a concrete failing case
-(operations meeting on the same state, full queues, errors and resets in
-mid-operation, or a budget that did not add up), with the fix that the plan
-took before the RTL followed it. The last column names the test or run that
-covers the finding in this repository. Test names are the ``+TEST`` names of
-the top-level testbench, run by ``make test`` in both builds.
+The architecture plan was reviewed before any RTL was written. Each finding
+is a fault shown by a concrete case worked through the plan (operations
+meeting on the same state, full queues, errors and resets in mid-operation,
+or a budget that did not add up), and the plan was fixed before the RTL
+followed it. DR9 and DR10 came up after the RTL was written, and both the
+specification and the RTL were changed for them.
+
+The last column names what covers each finding. Test names are the
+``+TEST`` names of the top-level testbench, which ``make test`` runs in both
+builds on the seeds of ``dv/tests/cases/seeds.txt``. The host build has no
+learn unit, so there the learning tests only check that nothing is learned.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +90,7 @@ the top-level testbench, run by ``make test`` in both builds.
        whole-block layout of 40,000 cells.
      - The plan states the cell counts, and the layout is taken whole if
        the flow manages it, otherwise unit by unit.
-     - ``make pnr``
+     - ``make pnr``, which took both builds whole
    * - DR9
      - Medium
      - With learning on, a learn insert committed in the cycles around the
@@ -96,7 +101,8 @@ the top-level testbench, run by ``make test`` in both builds.
      - The start and each resume of a walk take a sequence number, which
        the REHASH completion reports in CPL_WALK_SEQ, and the model applies
        the start at that number.
-     - ``learn_mig``
+     - ``learn_mig`` on seed 1 (seed 2 does not reach the case in
+       Verilator, a known issue in the README)
    * - DR10
      - High
      - Profile 5 holds 0x11111111_22222222 and the event queue is full, so
@@ -107,9 +113,6 @@ the top-level testbench, run by ``make test`` in both builds.
      - A write of LRN_ACTION\ *p*\ _0 is staged per profile, and a write of
        LRN_ACTION\ *p*\ _1 commits both words in one cycle. Inserts read only
        the committed action.
-     - ``meet_profile_rewrite``, which stages a new low word, leaves keys
-       pending and sweeps the commit of a new high word over the cycles in
-       which their inserts are issued, and fails on any action that is
-       neither the old nor the new one, and the learn checker's assertions that
-       the committed action changes only at a commit, with both words, and
-       is what each insert takes
+     - ``meet_profile_rewrite``, and the learn checker's assertions that the
+       committed action changes only at a commit, with both words, and is
+       what each insert takes
