@@ -10,11 +10,15 @@
 #define DEM_ACTION_BITS 64u
 #define DEM_BUCKET_BITS 11u
 #define DEM_LATENCY 13u
+#define DEM_BUILD_RESET 0x836D0140u
+#define DEM_GEOMETRY_RESET 0x0100880Du
 #elif defined(DEM_BUILD_HOST)
 #define DEM_KEY_BITS 128u
 #define DEM_ACTION_BITS 32u
 #define DEM_BUCKET_BITS 12u
 #define DEM_LATENCY 10u
+#define DEM_BUILD_RESET 0x81708080u
+#define DEM_GEOMETRY_RESET 0x0000880Au
 #else
 #error "define DEM_BUILD_FLOW or DEM_BUILD_HOST"
 #endif
@@ -63,11 +67,11 @@
 #define DEM_REG_CPL_WALK_SEQ 0x218u
 #define DEM_REG_CPL_POP 0x21Cu
 
-/* Learn unit (flow build); the host build answers 0x300 to 0x4FF with SLVERR */
+/* Learn unit, flow build only (the host build answers 0x300 to 0x4FF with SLVERR) */
 #if defined(DEM_BUILD_FLOW)
 #define DEM_REG_LRN_PROFILE(p) (0x300u + 16u * (p))
-/* Word 0 is staged; a write of word 1 commits both words at once, so write
-   word 0 first. Word 0 reads back the staged value. */
+/* Word 0 is only staged, and a write of word 1 commits both words at once,
+   so write word 0 first. A read of word 0 returns the staged value. */
 #define DEM_REG_LRN_ACTION(p, n) (0x304u + 16u * (p) + 4u * (n))
 #define DEM_REG_EVT_INFO 0x400u
 #define DEM_REG_EVT_SEQ 0x404u
