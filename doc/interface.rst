@@ -147,7 +147,8 @@ Lookup port
 
 A lookup is accepted at a rising edge where ``lkp_valid`` and ``lkp_ready``
 are both high. The source may change or drop ``lkp_valid``, ``lkp_key`` and
-``lkp_tag`` at any time; nothing is held for it.
+``lkp_tag`` at any time. Unlike AXI, a request need not be held until it
+is accepted.
 
 The result of a lookup accepted at edge *e* is on the result port in the
 cycle that follows edge *e* + L, with ``res_valid`` high for that one cycle.
@@ -162,7 +163,7 @@ On a hit, ``res_action`` is the key's action. A hit in a way gives
 field but ``res_tag`` is zero. ``res_tag`` always returns the lookup's tag.
 
 A lookup sees the table as it stood at one instant between its acceptance
-and its result: every table change is made in one update slot, and a lookup
+and its result. Every table change is made in one update slot, and a lookup
 sees either all of it or none of it. A present key yields exactly one hit.
 
 ``lkp_ready`` is low while the block is in reset or initialising (see
@@ -300,22 +301,21 @@ bucket.
 Commands
 --------
 
-Software writes a descriptor into the staging registers and then writes
-the doorbell, which copies the descriptor into the 8-entry command queue.
-The staging registers keep their values, so a descriptor can be reused.
-Commands run one at a time in queue order, and each completion is pushed
-into the 8-entry completion queue no later than the cycle in which the
-next command starts, except
-for REHASH (see below). Because the command unit answers BADCMD and BADARG
-itself, such a completion can overtake the immediate answer (BUSY or
-BADARG) of a REHASH just ahead of it; software should match completions to
-commands by their software tag. One completion entry is held for a REHASH
-from the cycle it starts until its completion is pushed, which for a walk is
-when the walk ends or pauses. A command starts only when an entry beyond the
-held one is free, so with a walk running and 7 completions unread the next
-command waits until software pops one, and the REHASH's own completion can
-become the eighth. Commands wait in the queue until the table is ready after
-reset.
+Software writes a descriptor into the staging registers and then writes the
+doorbell, which copies the descriptor into the 8-entry command queue. The
+staging registers keep their values, so a descriptor can be reused. Commands
+run one at a time in queue order, and each completion is pushed into the
+8-entry completion queue no later than the cycle in which the next command
+starts, except for REHASH (see below). Because the command unit answers
+BADCMD and BADARG itself, such a completion can overtake the immediate
+answer (BUSY or BADARG) of a REHASH just ahead of it, so software should
+match completions to commands by their software tag. One completion entry is
+held for a REHASH from the cycle it starts until its completion is pushed,
+which for a walk is when the walk ends or pauses. A command starts only when
+an entry beyond the held one is free, so with a walk running and 7
+completions unread the next command waits until software pops one, and the
+REHASH's own completion can become the eighth. Commands wait in the queue
+until the table is ready after reset.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +354,7 @@ Opcodes 0 and 7 to 15 are answered with BADCMD.
 
 SEARCH, DELETE and MODIFY find a key in every probed way and the stash.
 MODIFY changes only the action. INSERT of a key that is present returns
-EXISTS with its location and changes nothing; otherwise it places the key
+EXISTS with its location and changes nothing. Otherwise it places the key
 by the rule above and returns OK with the new key's location, STASHED with
 its stash entry, or FULL.
 
@@ -367,22 +367,22 @@ starts nothing else in the meantime.
 REHASH from=f to=s moves every entry of active way f into the spare s under
 the spare's configuration, placing each one by the placement rule, and then
 swaps the two roles. It starts the walk and completes only when the walk
-ends, so commands behind it run and complete while it works. The walk
-visits every bucket of f in order and moves the entries of a bucket lowest
-slot first. A move clears the entry from f in the same update slot that
-places it, so no lookup ever sees the key in both ways or in neither. When
-f is empty the roles swap and REHASH completes with OK and the number of
-entries moved. If an entry finds no place and the stash is full, the walk
-pauses at that entry and REHASH completes with STASHFULL and the moves so
-far. The move count always runs from the start of the walk, across
-resumes, and the completion of a resumed walk carries the software tag of
-the REHASH that resumed it. A resume with no room freed pauses again at
-once and completes with STASHFULL and the same move count. Nothing is lost, and lookups keep probing both ways. Software frees
-space (for example by deleting stashed keys) and sends the same REHASH
-again to resume. While a walk runs, any REHASH returns BUSY. While one is
-paused, a REHASH naming the same f and s resumes it, and any other returns
-BUSY. With no migration, a REHASH whose f is the spare or whose s is not
-the spare returns BADARG.
+ends, so commands behind it run and complete while it works. The walk visits
+every bucket of f in order and moves the entries of a bucket lowest slot
+first. A move clears the entry from f in the same update slot that places
+it, so no lookup ever sees the key in both ways or in neither. When f is
+empty the roles swap and REHASH completes with OK and the number of entries
+moved. If an entry finds no place and the stash is full, the walk pauses at
+that entry and REHASH completes with STASHFULL and the moves so far. The
+move count always runs from the start of the walk, across resumes, and the
+completion of a resumed walk carries the software tag of the REHASH that
+resumed it. A resume with no room freed pauses again at once and completes
+with STASHFULL and the same move count. Nothing is lost, and lookups keep
+probing both ways. Software frees space (for example by deleting stashed
+keys) and sends the same REHASH again to resume. While a walk runs, any
+REHASH returns BUSY. While one is paused, a REHASH naming the same f and s
+resumes it, and any other returns BUSY. With no migration, a REHASH whose f
+is the spare or whose s is not the spare returns BADARG.
 
 Argument checks
 ~~~~~~~~~~~~~~~
@@ -410,10 +410,9 @@ REHASH takes its number when its walk ends or pauses. BADCMD and BADARG
 completions take no number and report 0, also where the update engine
 finds the BADARG of a REHASH from the roles. A completion is queued no
 earlier than the update slot that makes its change visible to lookups, so
-a lookup accepted after software has read a completion sees that
-command's effect. The SEQ register gives the last
-number taken, and a number is taken no later than the slot that makes its
-operation visible to lookups.
+a lookup accepted after software has read a completion sees that command's
+effect. The SEQ register gives the last number taken, and a number is taken
+no later than the slot that makes its operation visible to lookups.
 
 The start of a REHASH walk, and each resume of a paused walk, also takes
 the next number. It is taken when the update engine accepts the REHASH,
@@ -426,6 +425,7 @@ accepted while SEQ reads 41 takes 42 for the start of its walk, its moves
 and the operations that run beside them take 43 onward, and its completion
 carries CPL_WALK_SEQ 42 and, in CPL_SEQ, the number it takes when the walk
 ends.
+
 Round-robin gives the walk at most one command and one learn insert
 between two of its moves, so one part of a walk spans fewer than 65,536
 numbers in both builds, and CPL_WALK_SEQ is read as the latest number at
@@ -524,18 +524,18 @@ therefore stops learning until software pops events, and lookups are
 never held up by learning.
 
 A profile's default action is changed as a whole. A write of
-LRN_ACTION\ *p*\ _0 goes to a staging register of profile p and has no
-effect on learning. A write of LRN_ACTION\ *p*\ _1 commits both words to the profile
-in one cycle: the staged bits [31:0] and its own data as bits [63:32]. It
-commits whatever its byte strobes, which select only the bytes of bits
-[63:32] that take the new data. A read of LRN_ACTION\ *p*\ _0 returns the
-staged value (the last value written), and a read of LRN_ACTION\ *p*\ _1
+LRN_ACTION\ *p*\ _0 goes to a staging register of profile p and has no effect
+on learning. A write of LRN_ACTION\ *p*\ _1 commits both words to the profile
+in one cycle, the staged bits [31:0] together with its own data as bits
+[63:32]. It commits whatever its byte strobes, which select only the bytes
+of bits [63:32] that take the new data. A read of LRN_ACTION\ *p*\ _0 returns
+the staged value (the last value written), and a read of LRN_ACTION\ *p*\ _1
 returns the committed bits [63:32]. To change an action, software writes
-LRN_ACTION\ *p*\ _0 and then LRN_ACTION\ *p*\ _1. For example, with
-profile 5 holding 0x11111111_22222222, a write of 0x33333333 to
-LRN_ACTION5_0 leaves 0x11111111_22222222 in use, and a following write of
-0x44444444 to LRN_ACTION5_1 puts 0x44444444_33333333 in use from the next
-cycle. No insert is ever issued with a mix of the two.
+LRN_ACTION\ *p*\ _0 and then LRN_ACTION\ *p*\ _1. For example, with profile 5
+holding 0x11111111_22222222, a write of 0x33333333 to LRN_ACTION5_0 leaves
+0x11111111_22222222 in use, and a following write of 0x44444444 to
+LRN_ACTION5_1 puts 0x44444444_33333333 in use from the next cycle. No insert
+is ever issued with a mix of the two.
 
 The default action is read from the profile when the insert is issued, so
 a commit while keys are pending changes the action they are learned with.
@@ -591,18 +591,19 @@ the new action.
      - CNT_LRN_CAM_DROP
      - RO
      - 0
-     - Misses dropped with every pending entry in use
+     - Misses dropped with every pending entry in use and an event entry
+       free
    * - 0x410
      - CNT_LRN_EVT_DROP
      - RO
      - 0
-     - Misses dropped with every pending entry in use and the event
-       queue full
+     - Misses dropped with every pending entry in use and every event
+       entry holding an event or reserved
    * - 0x41C
      - EVT_POP
      - WO
      - 
-     - Any write removes the head; ignored when the queue is empty
+     - Any write removes the head. It is ignored when the queue is empty.
    * - 0x440 + 4n
      - EVT_KEY\ *n*
      - RO
@@ -628,8 +629,8 @@ pending.
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned offsets; address bits [1:0] are
-ignored. Bits not listed read 0 and ignore writes. A read or write of an
+Registers are 32 bits wide at word-aligned offsets, and address bits [1:0]
+are ignored. Bits not listed read 0 and ignore writes. A read or write of an
 offset not in the map answers SLVERR, reads returning 0. Writes to
 read-only registers are ignored and answer OKAY, and reads of write-only
 registers return 0 with OKAY. Byte strobes apply to read-write registers
@@ -743,12 +744,12 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - DESC_ACTION\ *n*
      - RW
      - 0
-     - Action bits [32n+31:32n], n below A/32
+     - Action bits [32n+31:32n], n below A/32 rounded up
    * - 0x140 + 4n
      - DESC_KEY\ *n*
      - RW
      - 0
-     - Key bits [32n+31:32n], n below K/32
+     - Key bits [32n+31:32n], n below K/32 rounded up
    * - 0x180
      - DOORBELL
      - WO
@@ -780,19 +781,19 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - CPL_ACTION\ *n*
      - RO
      - 0
-     - Action bits [32n+31:32n], n below A/32
+     - Action bits [32n+31:32n], n below A/32 rounded up
    * - 0x218
      - CPL_WALK_SEQ
      - RO
      - 0
      - [15:0] for a REHASH that ends or pauses a walk, the sequence number
-       taken when that part of the walk started or resumed; 0 for every
-       other completion
+       taken when that part of the walk started or resumed, and 0 for
+       every other completion
    * - 0x21C
      - CPL_POP
      - WO
      - 
-     - Any write removes the head; ignored when the queue is empty
+     - Any write removes the head. It is ignored when the queue is empty.
 
 The head registers read 0 while the completion queue is empty. The error
 bit of IRQ_STATUS is set by a refused doorbell and by a BADCMD or BADARG
@@ -805,7 +806,7 @@ AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
 The slave takes one write and one read at a time. AW and W may arrive in
-either order or together; each is accepted as it arrives, and neither
+either order or together. Each is accepted as it arrives, and neither
 channel takes a second transfer until the B response of the first has been
 accepted. A read address is not accepted while an R response is waiting.
 B and R wait for ``bready`` and ``rready`` as long as needed.
