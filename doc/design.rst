@@ -9,8 +9,7 @@ by lookups at its own pipeline stage, and the update engine writes it by
 borrowing a pipeline slot, so an update is atomic for lookups. A fifth,
 spare way lets us rehash one active way at a time under traffic.
 
-This page walks through the units in the order a lookup meets them. The
-ports, registers and rules that software sees are in the Dharan-EM
+The ports, registers and rules that software sees are in the Dharan-EM
 interface specification.
 
 Block diagram
@@ -18,25 +17,28 @@ Block diagram
 
 ::
 
-        AXI4-Lite                                  lookup port
-            |                                           |
-     +------v-------+   commands    +-----------+       |
-     |   dem_cmd    |-------------->|  dem_upd  |  ready/slot
-     | regs, queues |<--------------| scheduler |----+  |
-     +--------------+  completions  | placement |    |  |
-                                    |   roles   |    v  v
-     +--------------+  move steps   +-----------+  +-----------------+
-     |   dem_mig    |<------------->    ^  writes  | accept (_a)     |
-     +--------------+                   |    |     +-----------------+
-                                        |    |     | dem_hash        |
-                                        |    |     | _h0 .. _f       |
-                                 probe  |    |     +-----------------+
-                                results |    +---->| dem_bkt  _m _d  |
-                                        |    |     +-----------------+
-                                        |    +---->| dem_key  _k .. _s|
-                                        +----------+-----------------+
-                                                   | result (_o)     |
-                                                   +-----------------+
+          AXI4-Lite                                             lookup port
+              |                                                      |
+       +------v-------+   commands    +-------------+                |
+       |   dem_cmd    |-------------->|   dem_upd   |   ready/slot   |
+       | regs, queues |<--------------|  scheduler  |-----------+    |
+       +--------------+  completions  |  placement  |           |    |
+                                      |    roles    |           v    v
+       +--------------+  move steps   |             |        +-----------------+
+       |   dem_mig    |<------------->|             |        | accept  _a      |
+       +--------------+               |             |        +-----------------+
+                                      |             |        | dem_hash        |
+       +--------------+ learn inserts |             |        | _h0 .. _f       |
+       |   dem_lrn    |<------------->|             | writes +-----------------+
+       | (flow only)  |               |             |------->| dem_bkt  _m _d  |
+       +--------------+               |             |   |    +-----------------+
+              ^                       |             |   +--->| dem_key         |
+              |                       |             |<-------| _k _r _c _s     |
+              |                       +-------------+ probe  +-----------------+
+              |                                      results | result  _o      |
+              |                                              +-----------------+
+              |                                                       |
+              +------------------- misses at _s ----------------------+
 
 The top level (``dem_top``) holds the pipeline spine: per stage, the slot's
 kind, probe mask, key and tag. The units hang off the spine at the stages
@@ -87,7 +89,7 @@ Stage *k* below means *k* clock edges after the accept edge.
      - 8
      - 5
      - bucket, key
-     - candidate slot per way, key bank address; stash compare
+     - candidate slot per way, key bank address, stash match vector
    * - key read
      - ``_k``
      - 9
@@ -111,7 +113,7 @@ Stage *k* below means *k* clock edges after the accept edge.
      - 12
      - 9
      - key
-     - hit, action, location; probe results to the update engine
+     - hit, action and location, probe results to the update engine
    * - output
      - ``_o``
      - 13
@@ -162,7 +164,7 @@ Bucket stage
 Each physical way has a bucket memory of 2^B words. A word holds four valid
 bits, four 16-bit digests and the occupancy (71 bits). The occupancy is
 stored rather than counted from the valid bits, which keeps the least-loaded
-choice small, and a checker compares the two on every read.
+choice small, and a checker compares the two on every read and write.
 
 In the ``_m`` cycle each masked way compares the key's digest with its four
 valid digests. By the table invariant at most one slot matches, and that
@@ -199,11 +201,13 @@ Its probe data is therefore always current when it writes. It serves three
 sources round-robin: the command queue, the migration engine and (in the
 flow build) the learn unit.
 
-The engine is two modules. The sequencer (``dem_upd_seq``) holds the
-arbitration, the operation state machine and the slot requests, and makes
-the decision after each PROBE. ``dem_upd`` holds the operation's data, the
-selects of the scanned entry and of the victims, and ties in the slot
-scheduler, placement, write registers, roles and completions.
+The sequencer (``dem_upd_seq``) holds the arbitration, the operation state
+machine and the slot requests, and makes the decision after each PROBE.
+``dem_upd`` holds the operation's data and the selects of the scanned entry
+and of the victims, and ties the sequencer to the slot scheduler
+(``dem_upd_sched``), placement (``dem_upd_place``), the write registers
+(``dem_upd_write``), the roles (``dem_upd_roles``) and the completions
+(``dem_upd_cpl``).
 
 The engine takes a pipeline slot by holding lookup ready low for one
 cycle. The slot scheduler allows that only when at least 15 lookup cycles
@@ -224,7 +228,7 @@ which gives the 15-in-16 lookup rate.
    * - move
      - SCAN, PROBE, victim PROBEs, WRITE
    * - LOADPOLY
-     - none; the engine waits for the builder
+     - none, the engine waits for the builder
 
 A WRITE slot makes each write as it passes that memory's stage: bucket
 words at ``_f`` (so the memory holds them from ``_m``), the stash at
@@ -236,11 +240,13 @@ one stash entry. That is enough for a relocation (the victim moves to its
 new bucket and the new key takes its slot) and for a migration move (the
 entry lands in its new place and leaves the old way) to happen at once.
 
-Placement follows the rule of the interface specification (Placement): the least-loaded eligible
-candidate bucket, ties to the lowest way; otherwise one relocation try per
-candidate way; otherwise the stash. Without relocation, random keys reach
-the first FULL at about 88% of the slots, short of the 90% target, and one
-victim per way lifts that to about 95%.
+Placement follows the rule in the interface specification (Placement). A
+key goes to the least-loaded eligible candidate bucket, ties to the lowest
+way. Failing that, one relocation is tried per candidate way, and only then
+the stash. Without relocation, random keys reach the first FULL at about
+88% of the slots, short of the 90% target (Design review, DR4). One victim
+per way lifts that to about 95% in both builds, as measured by
+``make tb-sim-BUILD-occupancy_dr4-SEED``.
 
 A PROBE's results arrive over three stages: the bucket words and digests at
 ``_d``, the victim keys and actions at ``_r``, and the hit and stash results
