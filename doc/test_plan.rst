@@ -13,12 +13,17 @@ invariants in every run. The hash generator also has a testbench of its
 own, which is not covered here.
 
 Every test runs in both builds in the simulator, on the fixed seeds listed
-in ``dv/tests/cases/seeds.txt``. ``make coverage`` runs every test again in
-Verilator, instrumented, on those seeds and the extra ones in
+in ``dv/tests/cases/seeds.txt``, and the ``reset`` test runs once more on
+each seed from a random start state. ``make coverage`` runs every test
+again in Verilator, instrumented, on those seeds and the extra ones in
 ``dv/tests/cases/cov_seeds.txt``, so every test has at least two seeds there,
 the long ones included. A run is named ``BUILD-TEST-SEED`` and started with
-``make tb-sim-BUILD-TEST-SEED`` in the simulator or
-``make tb-cov-BUILD-TEST-SEED`` in Verilator.
+``make tb-sim-BUILD-TEST-SEED`` in the simulator,
+``make tb-simrand-BUILD-reset-SEED`` from a random start state, or
+``make tb-cov-BUILD-TEST-SEED`` in Verilator. One of these runs fails,
+``flow-learn_mig-2`` in Verilator, because its random stream commits no
+learn insert just after a walk start. It is listed as a known issue in the
+README and does not fail ``make coverage``.
 
 Stimulus
 --------
@@ -35,8 +40,8 @@ classes with random fields and constraints, drawn with ``randomize()``
    * - ``dem_cmd_item``
      - The opcode by weight (the six commands and the unknown opcodes) and
        the key source. An INSERT takes a fresh key, a colliding key or a
-       key of the pool; any other command an absent key, a colliding key or
-       a key of the pool. The key and action are filled in
+       key of the pool, and any other command an absent key, a colliding key
+       or a key of the pool. The key and action are filled in
        ``post_randomize``.
    * - ``dem_ctrl_item``
      - The fields of a LOADPOLY or REHASH: legal, naming a way that the
@@ -52,8 +57,8 @@ classes with random fields and constraints, drawn with ``randomize()``
        patterns (chance and longest stall) on B and R, kept for 64 to 511
        transactions.
    * - ``dem_reset_point``
-     - Whether a phase ends in a reset, and where: in traffic, during a
-       walk, or in a second reset during table initialisation; and how long
+     - Whether a phase ends in a reset and where (in traffic, during a walk,
+       or in a second reset during table initialisation), and how long
        ``rst_n`` is held.
    * - ``dem_phase_item``
      - One phase of the random test: its length, its command mix (balanced,
@@ -180,7 +185,7 @@ The random test, the migration tests and ``learn_mig`` take their commands
 from ``dem_cmd_gen``, which randomizes a ``dem_cmd_item`` for each.
 ``rehash_fill85_dr3``, ``rehash_fill90_dr3``, ``rehash_stashfull``,
 ``loadpoly_rehash_dr5`` and ``rehash_busy_dr6`` also use lookup bursts and
-AXI patterns; the fill tests keep a lookup in every cycle.
+AXI patterns. The fill tests keep a lookup in every cycle.
 
 Coverage
 --------
@@ -189,7 +194,7 @@ Functional coverage is collected by covergroups in ``dv/tb/dem_cov.svh``,
 sampled by the completion and event pollers, the lookup monitor and an AXI
 monitor. Outcomes come from what software reads, what the ports show and the
 reference model, never from RTL signals. Crosses are plain, because
-Verilator ignores ``binsof``, so some cross bins cannot occur; the table
+Verilator ignores ``binsof``, so some cross bins cannot occur. The table
 below lists only the bins that must be hit. Coverage is read from
 Verilator's coverage data (a build with ``--coverage-user``), because its
 ``get_coverage()`` returns 0.
@@ -275,6 +280,6 @@ Queued REHASH
 ``random_queued_rehash`` rings REHASH behind commands that are still queued
 or running, which the interface specification allows. The update engine can
 take the next command in the cycle a REHASH ahead of it starts its walk,
-which its checker first took for two commands at once. The ``random`` test
+and its checker allows for that. The ``random`` test
 still rings a REHASH only on an idle queue, so the two tests draw different
 orders.
