@@ -1,4 +1,3 @@
-======
 Layout
 ======
 
@@ -135,10 +134,13 @@ Results
 
 Both builds meet every sign-off rule at both corners. The figures below
 were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
-PNR_CORES=2``, run side by side on a machine shared with other jobs, on the
-RTL as it stands, so the equivalence check proves the routed netlists against
-it. Slacks are after extraction of the routed wires. Cells exclude taps and
-fillers.
+PNR_CORES=2``, run side by side on a machine shared with other jobs, and the
+equivalence check proved each routed netlist against the RTL it was built
+from. The RTL has changed once since, when the ID register took the value
+0x44454D10 of version 1.0 in place of 0x44454D01. That constant feeds only
+the register read mux, and the layout and the gate-level runs below have
+not been repeated with it. Slacks are after extraction of the routed wires.
+Cells exclude taps and fillers.
 
 .. list-table::
    :header-rows: 1
