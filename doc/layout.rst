@@ -8,8 +8,8 @@ buckets per way (``DEM_SIZE_LAYOUT``) to keep the memories small, and each
 build is taken whole, not unit by unit. The hash trees, the stash and the
 learn unit are the same as at full size, so the logic that sets the clock is
 all there. ``make gls`` runs the layout-size netlist of each build in the
-simulator. Both targets run outside CI. Which tool runs each step is in
-``tools/README.rst``.
+simulator. Both targets run outside CI. The notes in the tools folder
+(Tools, Steps) say which tool runs each step.
 
 Flow
 ----
