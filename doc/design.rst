@@ -245,8 +245,8 @@ key goes to the least-loaded eligible candidate bucket, ties to the lowest
 way. Failing that, one relocation is tried per candidate way, and only then
 the stash. Without relocation, random keys reach the first FULL at about
 88% of the slots, short of the 90% target (Design review, DR4). One victim
-per way lifts that to about 95% in both builds, as measured by
-``make tb-sim-BUILD-occupancy_dr4-SEED``.
+per way lifts that to 95.2 to 96.2% on seeds 1 and 2 of both builds, as
+measured by ``make tb-sim-BUILD-occupancy_dr4-SEED``.
 
 A PROBE's results arrive over three stages: the bucket words and digests at
 ``_d``, the victim keys and actions at ``_r``, and the hit and stash results
