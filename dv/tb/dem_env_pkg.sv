@@ -61,16 +61,19 @@ package dem_env_pkg;
 
   localparam int BUILD_VALUE = DEM_KEY_BITS | (DEM_ACTION_BITS << 10) | (DEM_BUCKET_BITS << 18) |
       (DEM_WAYS << 22) | (DEM_LEARN << 25) | (DEM_STASH_ENTRIES << 26);
-  // Lookup latency as the interface specification gives it, the number of
-  // 64-bit key chunks plus 8, against the limit of 20 cycles
-  localparam int SPEC_LATENCY = (DEM_KEY_BITS + 63) / 64 + 8;
+  // Upper bound on the lookup latency
   localparam int LATENCY_LIMIT = 20;
 
-  localparam int GEOMETRY_VALUE = SPEC_LATENCY | (DEM_CMDQ_DEPTH << 8) | (DEM_CPLQ_DEPTH << 12) |
-      ((DEM_LEARN != 0 ? DEM_EVTQ_DEPTH : 0) << 20);
+  // Queue depths of the interface specification, not of the RTL's include files
+  localparam int SPEC_CMDQ_DEPTH = 8;
+  localparam int SPEC_CPLQ_DEPTH = 8;
+  localparam int SPEC_EVTQ_DEPTH = 16;
+
+  localparam int GEOMETRY_VALUE = SPEC_LATENCY | (SPEC_CMDQ_DEPTH << 8) | (SPEC_CPLQ_DEPTH << 12) |
+      ((DEM_LEARN != 0 ? SPEC_EVTQ_DEPTH : 0) << 20);
 
   // Commands the block holds with no completion read: both queues full
-  localparam longint unsigned QUEUE_ENTRIES = 64'(DEM_CMDQ_DEPTH) + 64'(DEM_CPLQ_DEPTH);
+  localparam longint unsigned QUEUE_ENTRIES = 64'(SPEC_CMDQ_DEPTH) + 64'(SPEC_CPLQ_DEPTH);
 
   // AXI responses
   localparam bit [1:0] AXI_OKAY = 2'b00;
@@ -2583,9 +2586,9 @@ package dem_env_pkg;
         // Reset values while the table initialises
         check_reset_values(poly_value);
         while (watching) @(posedge env.sys.clk);
-        dem_log::check(lkp_edge >= DEM_BUCKETS + 2 && lkp_edge <= DEM_BUCKETS + 64,
-            $sformatf("reset: lkp_ready rose at edge %0d after rst_n, init is %0d cycles", lkp_edge,
-            DEM_BUCKETS));
+        dem_log::check(lkp_edge == DEM_BUCKETS + 5,
+            $sformatf("reset: lkp_ready first high at edge %0d after rst_n rose, expected edge 2^B + 5 (%0d)",
+            lkp_edge, DEM_BUCKETS + 5));
         $display("reset: round %0d, AXI ready at edge %0d, lkp_ready at edge %0d after rst_n rose",
             round, aw_edge, lkp_edge);
         env.sw.read_ok(REG_STATUS, value);

@@ -118,10 +118,14 @@ package dem_tb_pkg;
     longint result_cycle;
   } dem_lookup_t;
 
+  // Lookup latency L as the interface specification gives it, the number of
+  // 64-bit key chunks plus 8, kept apart from the RTL's own stage numbers
+  localparam int SPEC_LATENCY = (DEM_KEY_BITS + 63) / 64 + 8;
+
   // Cycles between the edge that accepts a lookup and the first edge that
   // samples its result. The result register loads at edge e + L, so a monitor
   // sampling at rising edges sees it at e + L + 1.
-  localparam int DEM_RESULT_DELAY = DEM_LATENCY + 1;
+  localparam int DEM_RESULT_DELAY = SPEC_LATENCY + 1;
 
   `include "dem_model.sv"
   `include "dem_scoreboard.sv"
