@@ -829,7 +829,6 @@ package dem_env_pkg;
     endtask
   endclass
 
-  // Reads the completion queue head and pops it
   // Polls the head of one queue and pops what it finds
   virtual class dem_head_poller;
     dem_sw sw;
@@ -878,6 +877,7 @@ package dem_env_pkg;
     pure virtual task poll(output bit found);
   endclass
 
+  // Reads the completion queue head and pops it
   class dem_poller extends dem_head_poller;
 
     // Head registers that do not apply read 0. With read_all clear only the

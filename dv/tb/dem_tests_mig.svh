@@ -1352,7 +1352,7 @@
     dem_test_rehash_busy busy;
     dem_test_rehash_zlib zlib;
     case (name)
-      "rehash_fill_dr3", "rehash_fill85_dr3": begin
+      "rehash_fill85_dr3": begin
         fill = new(name, 85);
         return fill;
       end
