@@ -4,8 +4,10 @@ every task of every job ends PASS."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -45,17 +47,24 @@ def run_job(root, build, name, sby, timeout, first_fail=False):
         for task in job_tasks(sby_file):
             left = timeout - (time.monotonic() - start)
             command = [sby, "-f", "--prefix", str(prefix), sby_file.name] + ([task] if task else [])
-            try:
-                if left <= 0:
-                    raise subprocess.TimeoutExpired(command, timeout)
-                subprocess.run(command, cwd=root / FORMAL_DIR, stdout=out,
-                               stderr=subprocess.STDOUT, timeout=left, check=False)
-            except subprocess.TimeoutExpired:
+            if left <= 0:
                 results.append(f"{task or name} TIMEOUT after {timeout} s")
                 passed = False
                 break
+            try:
+                # Its own session, so that a time-out also ends the solvers it started
+                process = subprocess.Popen(command, cwd=root / FORMAL_DIR, stdout=out,
+                                           stderr=subprocess.STDOUT, start_new_session=True)
             except OSError as error:
                 results.append(f"{task or name} could not start: {error}")
+                passed = False
+                break
+            try:
+                process.wait(timeout=left)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                results.append(f"{task or name} TIMEOUT after {timeout} s")
                 passed = False
                 break
             task_dir = pathlib.Path(f"{prefix}_{task}") if task else prefix
