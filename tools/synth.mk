@@ -3,7 +3,7 @@
 SYN_DIR ?= $(BUILD)/syn
 SYN_THREADS ?= 8
 SYN_SDC := syn/dem.sdc
-SYN_CHECK := syn/check_reports.py
+SYN_CHECK := tools/check_synth_reports.py
 
 # ASAP7 slow corner RVT cells, then the macros' libraries
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
