@@ -62,9 +62,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "synthesis lint rtl/$*.f"
 	@$(call synth_lint,rtl/$*.f,$(TOP),$(BUILD)/elab/$*.log,$(MACRO_MODELS))
 
-# Tests listed by the fragments. Targets in TEST_PREPARE (shared builds) run
-# first, one at a time, then TEST_TARGETS run TEST_JOBS at a time, each with its
-# output in build/test.
+# Tests listed by the fragments, TEST_JOBS at a time, each with its output in
+# build/test
 TEST_JOBS ?= $(NPROC)
 
 test_one = start=$$(date +%s); \
@@ -77,9 +76,6 @@ test:
 	  echo "test: no test targets are defined"; exit 1; fi
 	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test
-	@for target in $(TEST_PREPARE); do \
-	  $(MAKE) --no-print-directory $$target || exit 1; \
-	done
 	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -n 1 sh -c '$(test_one)'
 	@pass=$$(grep -c '^passed:' $(BUILD)/test/results.txt); \
 	fail=$$(grep -c '^failed:' $(BUILD)/test/results.txt); \

@@ -25,10 +25,16 @@ hash-cases-check:
 	    echo "FAIL dv/tests/cases/$$file differs from its generator's output"; exit 1; }; \
 	done
 
+# A run passes only if its summary line shows checks and no error
+hash_passed = grep -Eq '^tb_hash: [1-9][0-9]* checks, 0 errors$$' $(1) || { \
+  echo "FAIL hash testbench: no passing summary in $(1)"; exit 1; }
+
 $(HASH_SIM_TARGETS): hash-sim-%:
 	@$(call sim_run,tb_hash_$*,dv/hash/tb_hash_$*.f,tb_hash,$(HASH_SEED),+vectors=dv/tests/cases/hash_vectors_$*.txt)
+	@$(call hash_passed,$(BUILD)/sim/tb_hash_$*/run.log)
 
 $(HASH_VLT_TARGETS): hash-vlt-%:
 	@$(call vlt_run,tb_hash_$*,dv/hash/tb_hash_$*.f,tb_hash,$(HASH_SEED),+vectors=dv/tests/cases/hash_vectors_$*.txt)
+	@$(call hash_passed,$(BUILD)/vlt/tb_hash_$*/run.log)
 
 TEST_TARGETS += hash-cases-check $(HASH_SIM_TARGETS) $(HASH_VLT_TARGETS)

@@ -17,10 +17,16 @@ $(BUILD)/model/selftest_%.f: $(MODEL_SOURCES) dv/tests/model.mk
 	@printf '%s\n' +incdir+rtl/include +incdir+rtl/include/$* +incdir+dv/tb \
 	  dv/tb/dem_tb_pkg.sv dv/tb/dem_model_selftest.sv > $@
 
+# A run passes only with the self-test's pass line in its log
+model_passed = grep -q '^dem_model_selftest: passed$$' $(1) || { \
+  echo "FAIL model self-test: no pass line in $(1)"; exit 1; }
+
 $(MODEL_SIM_TARGETS): model-sim-%: $(BUILD)/model/selftest_%.f
 	@$(call sim_run,model_$*,$<,dem_model_selftest,$(MODEL_SEED),$(MODEL_ARGS))
+	@$(call model_passed,$(BUILD)/sim/model_$*/run.log)
 
 $(MODEL_VLT_TARGETS): model-vlt-%: $(BUILD)/model/selftest_%.f
 	@$(call vlt_run,model_$*,$<,dem_model_selftest,$(MODEL_SEED),$(MODEL_ARGS))
+	@$(call model_passed,$(BUILD)/vlt/model_$*/run.log)
 
 TEST_TARGETS += $(MODEL_SIM_TARGETS) $(MODEL_VLT_TARGETS)
