@@ -129,9 +129,13 @@ Tests
    * - ``learn_full``
      - A full event queue and a full CAM, with drops counted by the rule.
    * - ``learn_mig``
-     - Learning before and across three walks under several profiles, with
-       random commands, and learn inserts swept around each walk start so
-       that some are numbered just before it and some just after.
+     - Learning before and across at least three walks under several
+       profiles, with random commands. Before each walk start, background
+       learning pauses and a few new keys miss, and the REHASH is rung a
+       swept number of cycles after them. The test walks again, up to twelve
+       walks, until some learn insert has been numbered just before a walk
+       start and some just after one, and fails if twelve walks show only
+       one side.
    * - ``rehash_fill85_dr3``, ``rehash_fill90_dr3``
      - A walk at 85% and 90% fill under full lookup and command traffic.
    * - ``rehash_swap_dr2``

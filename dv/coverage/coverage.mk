@@ -29,9 +29,8 @@ COV_RUN_TARGETS := $(addprefix tb-cov-,$(COV_RUNS))
 COV_FEW_SEEDS := $(foreach test,$(TB_TESTS),$(if $(word 2,$(call cov_seeds,$(test))),,$(test)))
 
 # Runs that fail for a reason given in the README's known issues: they run as
-# usual, but their failure does not fail the target. learn_mig on seed 2 finds
-# no learn insert numbered just after a walk start, which the test requires.
-COV_KNOWN_FAIL := flow-learn_mig-2
+# usual, but their failure does not fail the target
+COV_KNOWN_FAIL :=
 cov_known_fail = $(if $(filter $(1),$(COV_KNOWN_FAIL)), \
   echo "KNOWN ISSUE tb_$(1) fails as listed in the README's known issues", \
   $(call tb_known_fail,$(1)))

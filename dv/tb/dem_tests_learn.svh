@@ -636,6 +636,12 @@
   // commands pause, a few new keys miss, and the REHASH is rung a swept number
   // of cycles after them, so learn inserts land in the cycles around the walk
   // start and are numbered on both sides of it.
+  //
+  // Which operation the update engine takes next is not visible at the ports,
+  // so one walk start may meet no learn insert on one side. We walk again,
+  // with the next delay of the sweep, until a learn insert has been numbered
+  // on each side of a walk start, and fail once MAX_WALKS walks have not
+  // shown both.
   class dem_test_learn_mig extends dem_learn_test;
     bit feeding;
 
@@ -669,21 +675,31 @@
       bit ok;
       int unsigned fill;
       int unsigned walks;
+      int unsigned max_walks;
+      int unsigned walk;
       int unsigned step;
+      int unsigned span;
+      int unsigned delay;
+      int unsigned misses;
       int unsigned moves_before;
       longint unsigned events_before;
       longint unsigned walk_events;
       int spare;
       int from;
+      bit [3:0] profiles[$];
 
       fill = arg("FILL", 1500);
       walks = arg("WALKS", 3);
-      step = arg("STEP", 3);
+      max_walks = arg("MAX_WALKS", 12);
+      step = arg("STEP", 1);
+      span = arg("SPAN", 16);
+      misses = arg("MISSES", 4);
       gen = new(env.rng.split(21), env.pool);
       gen.fresh_percent = 30;
       env.axi.set_pace(1, 80);
       env.pool.absent_percent = 30;
-      env.lkp_drv.profiles = '{4'd0, 4'd2, 4'd7, 4'd11, 4'd14};
+      profiles = '{4'd0, 4'd2, 4'd7, 4'd11, 4'd14};
+      env.lkp_drv.profiles = profiles;
       env.lkp_drv.enabled = 1'b1;
       env.evt_poller.enabled = 1'b1;
 
@@ -709,22 +725,36 @@
       traffic_gap = 120;
       walk_events = 0;
       spare = DEM_WAYS - 1;
-      for (int walk = 0; walk < int'(walks); walk++) begin
+      walk = 0;
+      while (walk < walks || (walk < max_walks && !both_sides_seen())) begin
         from = (spare + 1) % DEM_WAYS;
+        delay = (walk * step) % span;
 
-        // Commands pause, new keys miss, and the REHASH follows them
+        // Commands pause and background lookups move to a profile that does
+        // not learn, so the REHASH meets only the scripted learn inserts. The
+        // pollers stay off the bus until the doorbell has been taken, which
+        // keeps the swept delay exact.
         stop_traffic();
         env.drain();
+        env.lkp_drv.profiles = '{4'd0};
+        wait_quiet(200);
         rehash = make_rehash(from, spare);
         rehash.tag = env.sw.new_tag();
         env.poller.want(rehash.tag);
         env.sw.stage(rehash, ok);
+        env.poller.pause();
+        env.evt_poller.pause();
         env.axi.set_pace(0, 100);
-        for (int i = 0; i < 3; i++) env.lkp_drv.add_script(fresh_key(), 4'(i == 1 ? 7 : 2));
+        for (int i = 0; i < int'(misses); i++) begin
+          env.lkp_drv.add_script(fresh_key(), 4'(i % 2 == 1 ? 7 : 2));
+        end
         env.lkp_drv.wait_script();
-        env.wait_cycles(walk * step);
+        env.wait_cycles(delay);
         env.sw.submit_as(rehash, resp);
         dem_log::check(resp == AXI_OKAY, "learn_mig: REHASH doorbell refused");
+        env.poller.enabled = 1'b1;
+        env.evt_poller.enabled = 1'b1;
+        env.lkp_drv.profiles = profiles;
         env.axi.set_pace(1, 80);
         moves_before = env.sb.moves_replayed;
         events_before = env.evt_poller.count;
@@ -739,8 +769,10 @@
         env.drain();
         env.settle(1'b0);
         $display("learn_mig: REHASH %0d to %0d rung %0d cycles after the misses: %s with %0d moves (%0d replayed), %0d events in the walk",
-            from, spare, walk * step, status_name(cpl.status), cpl.moves,
+            from, spare, delay, status_name(cpl.status), cpl.moves,
             env.sb.moves_replayed - moves_before, env.evt_poller.count - events_before);
+        $display("learn_mig: after walk %0d, learn inserts numbered just before a walk start %0d, just after %0d",
+            walk + 1, env.sb.learns_before_walk_start, env.sb.learns_after_walk_start);
         dem_log::check(cpl.moves > 0 && env.sb.moves_replayed - moves_before == cpl.moves,
             "learn_mig: moves replayed differ from the REHASH count");
         walk_events += env.evt_poller.count - events_before;
@@ -748,6 +780,7 @@
         dem_log::check(int'(value[6:4]) == from && value[9:8] == DEM_MIG_IDLE,
             $sformatf("learn_mig: STATUS reads %h after the walk", value));
         spare = from;
+        walk++;
       end
 
       // Learning and commands under the last roles
@@ -756,7 +789,7 @@
       stop_traffic();
       env.drain();
       env.settle(1'b0);
-      $display("learn_mig: %0d walks, %0d commands, %0d events (%0d during walks)", walks,
+      $display("learn_mig: %0d walks, %0d commands, %0d events (%0d during walks)", walk,
           env.sw.doorbells, env.evt_poller.count, walk_events);
       $display("learn_mig: events OK %0d, EXISTS %0d, STASHED %0d, FULL %0d; %0d lookups",
           env.evt_poller.status_count[DEM_ST_OK], env.evt_poller.status_count[DEM_ST_EXISTS],
@@ -764,11 +797,16 @@
           env.lkp_mon.results);
       $display("learn_mig: %0d walk starts, learn inserts numbered just before %0d and just after %0d",
           env.sb.walk_starts, env.sb.learns_before_walk_start, env.sb.learns_after_walk_start);
-      dem_log::check(walk_events >= 20 * walks, "learn_mig: fewer than 20 learns per walk");
-      dem_log::check(env.sb.walk_starts == walks, "learn_mig: walk starts differ from the REHASH count");
-      dem_log::check(env.sb.learns_before_walk_start > 0 && env.sb.learns_after_walk_start > 0,
-          "learn_mig: no learn insert was numbered next to a walk start on one side");
+      dem_log::check(walk_events >= 20 * walk, "learn_mig: fewer than 20 learns per walk");
+      dem_log::check(env.sb.walk_starts == walk, "learn_mig: walk starts differ from the REHASH count");
+      dem_log::check(both_sides_seen(), $sformatf(
+          "learn_mig: in %0d walks no learn insert was numbered next to a walk start on one side",
+          walk));
     endtask
+
+    function bit both_sides_seen();
+      return env.sb.learns_before_walk_start > 0 && env.sb.learns_after_walk_start > 0;
+    endfunction
   endclass
 
   // Every register: reset value, access type, strobes, unmapped offsets, the
