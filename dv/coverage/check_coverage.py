@@ -101,13 +101,15 @@ def read_data(paths, rtl_dir):
                 source = fields.get("f", "")
                 if kind not in ("line", "branch") or not source.startswith(rtl_prefix):
                     continue
-                for name in ("l", "n", "o"):
+                # A line point names the source lines it counts, so one
+                # without them would drop its lines from the totals unseen
+                for name in ("l", "n", "o") + (("S",) if kind == "line" else ()):
                     if name not in fields:
                         raise CoverageError(f"{where}: point without field {name!r}")
                 # Parameterized copies carry a suffix such as dem_fifo__W8_L4
                 module = page.split("/", 1)[-1].split("__", 1)[0]
                 key = (source, int(fields["l"]), int(fields["n"]), kind, fields["o"])
-                lines = parse_ranges(fields["S"], where) if "S" in fields else set()
+                lines = parse_ranges(fields["S"], where) if kind == "line" else set()
                 entry = rtl_points.setdefault(key, {"module": module, "lines": set(), "count": 0})
                 if entry["module"] != module:
                     raise CoverageError(f"{where}: {source} line {key[1]} in two modules")
