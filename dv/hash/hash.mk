@@ -2,7 +2,8 @@
 
 HASH_BUILDS := flow host
 HASH_SEED ?= 1
-HASH_CASES := $(foreach build,$(HASH_BUILDS),hash_vectors_$(build).txt false_digest_$(build).txt)
+HASH_CASES := $(foreach build,$(HASH_BUILDS),hash_vectors_$(build).txt false_digest_$(build).txt \
+  zlib_keys_$(build).txt)
 
 HASH_SIM_TARGETS := $(addprefix hash-sim-,$(HASH_BUILDS))
 HASH_VLT_TARGETS := $(addprefix hash-vlt-,$(HASH_BUILDS))
@@ -13,13 +14,15 @@ HASH_VLT_TARGETS := $(addprefix hash-vlt-,$(HASH_BUILDS))
 hash-cases:
 	python3 dv/hash/gen_hash_vectors.py --outdir dv/tests/cases
 	python3 dv/tests/gen_crafted_keys.py --outdir dv/tests/cases
+	python3 dv/tests/gen_zlib_keys.py --outdir dv/tests/cases
 
 # Regenerate into the build folder and compare with the committed inputs
 hash-cases-check:
 	@mkdir -p $(BUILD)/hash/cases
-	@echo "regenerate hash vectors and crafted keys"
+	@echo "regenerate hash vectors, crafted keys and zlib keys"
 	@python3 dv/hash/gen_hash_vectors.py --outdir $(BUILD)/hash/cases > $(BUILD)/hash/cases/gen.log
 	@python3 dv/tests/gen_crafted_keys.py --outdir $(BUILD)/hash/cases >> $(BUILD)/hash/cases/gen.log
+	@python3 dv/tests/gen_zlib_keys.py --outdir $(BUILD)/hash/cases >> $(BUILD)/hash/cases/gen.log
 	@for file in $(HASH_CASES); do \
 	  diff -q dv/tests/cases/$$file $(BUILD)/hash/cases/$$file > /dev/null || { \
 	    echo "FAIL dv/tests/cases/$$file differs from its generator's output"; exit 1; }; \
