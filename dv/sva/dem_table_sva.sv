@@ -37,16 +37,6 @@ module dem_table_sva (
   localparam integer BANK_DEPTH = DEM_BUCKETS * DEM_SLOTS;
   localparam integer RES_DELAY = DEM_LATENCY + 1;
 
-  // Progress bounds. An operation holds the engine for at most one slot per
-  // step (SCAN, PROBE, a victim PROBE per other candidate way, WRITE), each at
-  // most one slot gap after the last, and ends when its last slot is at the
-  // select stage. A running walk waits for at most two other operations before
-  // each step, and takes one step per bucket when it moves nothing. Cycles in
-  // which a LOADPOLY waits for the matrix builder are not counted.
-  localparam integer SLOT_CYCLES = DEM_SLOT_GAP + 1;
-  localparam integer BUSY_LIMIT = (DEM_WAYS + 2) * SLOT_CYCLES + DEM_STAGE_S;
-  localparam integer WALK_LIMIT = DEM_BUCKETS * 3 * (BUSY_LIMIT + 2);
-
   input logic clk;
   input logic rst_n;
   input logic lkp_valid;
@@ -378,12 +368,12 @@ module dem_table_sva (
   end
 
   a_operation_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= BUSY_LIMIT)
-  else $error("update engine busy for more than %0d cycles", BUSY_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles <= DEM_OP_CYCLES_MAX)
+  else $error("update engine busy for more than %0d cycles", DEM_OP_CYCLES_MAX);
 
   a_walk_moves :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_cycles <= WALK_LIMIT)
-  else $error("running walk made no move and did not end in %0d cycles", WALK_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) walk_cycles <= DEM_WALK_CYCLES_MAX)
+  else $error("running walk made no move and did not end in %0d cycles", DEM_WALK_CYCLES_MAX);
 
   // Cover points
   c_relocation_commit :

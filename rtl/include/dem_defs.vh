@@ -86,6 +86,17 @@ localparam [DEM_MOVE_BITS-1:0] DEM_MOVE_NOROOM = 2'd2;
 // Slot scheduler: a taken slot is followed by at least this many lookup cycles
 localparam integer DEM_SLOT_GAP = 15;
 
+// Progress bounds, shared by the update engine's checker and its proofs. An
+// operation holds the engine for at most one slot per step (SCAN, PROBE, a
+// victim PROBE per other candidate way, WRITE), each at most one slot gap
+// after the last, and ends when its last slot is at the select stage. A
+// running walk waits for at most two other operations before each step, and
+// takes one step per bucket when it moves nothing. Cycles in which a LOADPOLY
+// waits for the matrix builder are not counted.
+localparam integer DEM_OP_SLOTS_MAX = DEM_WAYS + 2;
+localparam integer DEM_OP_CYCLES_MAX = DEM_OP_SLOTS_MAX * (DEM_SLOT_GAP + 1) + DEM_STAGE_S;
+localparam integer DEM_WALK_CYCLES_MAX = DEM_BUCKETS * 3 * (DEM_OP_CYCLES_MAX + 2);
+
 // Queues
 localparam integer DEM_CMDQ_DEPTH = 8;
 localparam integer DEM_CPLQ_DEPTH = 8;
