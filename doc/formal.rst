@@ -98,14 +98,14 @@ entry are taken from the update engine's write port.
    * - The update engine finishes an operation within 124 cycles, and a
        running walk moves an entry or ends within 3 x 2,048 x 126 cycles
        (flow build)
-     - not proved (see below)
+     - not on this harness: ``upd_progress`` and ``walk_progress`` prove
+       both unbounded on the update and migration engines (see Progress
+       bounds)
      - counters of busy cycles and of walk cycles without a move, leaving
        out cycles in which LOADPOLY waits for the matrix builder
 
-The busy bound is one slot gap for each of the at most seven slots of one
-operation at full size (SCAN, PROBE, a victim PROBE per other candidate way,
-WRITE) plus the stages to select. The walk bound allows two other operations
-before each step and one step per empty bucket.
+The progress bounds and the formula behind them are described under
+Progress bounds below.
 
 Slot scheduler, queues and AXI4-Lite
 ------------------------------------
@@ -180,6 +180,83 @@ completion's status, location and sequence number come straight from the
 engine, so ``cmd_queues`` checks only its tag and opcode. The top-level
 proof of lookup ready has no cover task (see below), and the scheduler's
 job covers a taken slot instead.
+
+Progress bounds
+---------------
+
+The update engine holds one operation at a time, and each of its slots waits
+for the slot scheduler's gap, so an operation must end within a fixed number
+of cycles. A running walk must move an entry or end within a fixed number of
+cycles too, even though the engine serves the command queue and the learn
+unit in between. Both bounds come from one formula in the shared include
+file, which the bound checker in simulation and the proofs both read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Formula
+     - Formal size
+     - Flow build
+     - Host build
+   * - Busy cycles of one operation (``DEM_OP_CYCLES_MAX``)
+     - (ways + 2) x 16 + select stage
+     - 5 x 16 + 8 = 88
+     - 7 x 16 + 12 = 124
+     - 7 x 16 + 9 = 121
+   * - Cycles of a running walk without a move (``DEM_WALK_CYCLES_MAX``)
+     - buckets x 3 x (operation bound + 2)
+     - 4 x 3 x 90 = 1,080
+     - 2,048 x 3 x 126 = 774,144
+     - 4,096 x 3 x 123 = 1,511,424
+
+An operation takes at most ways + 2 slots: a SCAN for a move, the first
+PROBE, one victim PROBE per candidate way (every physical way but one), and
+a WRITE. Each slot comes at most one slot gap (16 cycles) after the previous
+one, and the operation has ended once its last slot reaches the select
+stage. A walk step waits for at most one operation from each of the other
+two sources, so it holds at most three operations, and a walk that moves
+nothing takes one step per bucket. The two cycles added to each operation
+cover its accept cycle and the cycle in which a step result is passed back
+to the migration engine. Busy cycles are counted from the cycle
+after an operation is taken, and cycles in which LOADPOLY waits for the
+matrix builder are left out. Walk cycles are counted while the roles say
+running, and they restart at every move.
+
+The harness ``dem_upd_progress_formal`` holds ``dem_upd`` with all its
+blocks and ``dem_mig``. The rest of the block is replaced by free inputs and
+two small models:
+
+* The probe results at ``_d``, ``_r`` and ``_s`` are free in every cycle,
+  which covers whatever the memories and the stash can return.
+* The command and learn ports may offer any request in any cycle and need
+  not hold it until it is taken. This covers the command queue and the learn
+  unit. The formal size has no learn unit, so the free third source stands
+  for the flow build's.
+* The harness keeps the top level's pipeline of slot kinds, the only part of
+  the spine the engine reads, with lookups accepted freely.
+* A matrix build lasts any number of cycles, and done follows its last
+  cycle as in the hash generator. LOADPOLY's polynomial, initial value and
+  xorout only pass through to the builder, so they are tied to one value.
+* Table ready may rise at any time but never falls, and reset may be
+  asserted in any cycle after the first, which is in reset.
+
+``upd_progress`` proves the operation bound by k-induction. Its lemmas tie
+the sequencer's request flags and the slot scheduler's gap count to the age
+of the last granted slot and to the slot kinds on the spine, bound the busy
+cycles by the slots taken so far, and count the slots an operation has left
+(one victim PROBE per bit left in its victim mask). ``walk_progress`` assumes
+those lemmas and the operation bound, which ``upd_progress`` proves on the
+same harness, and proves the walk bound with lemmas on the walk's steps:
+the round-robin order allows one operation from each other source per step,
+the cycles of a step are its idle cycles plus the cycles of its operations,
+and no more steps have found their bucket empty than the walk has buckets
+behind it.
+
+The proofs hold at the formal size. At full size the same formula gives the
+flow and host figures above, and the bound checker checks them in every
+top-level test. The checker's walk counter leaves out the LOADPOLY cycles as
+well, though LOADPOLY is refused while a walk runs.
 
 Results
 -------
@@ -272,14 +349,53 @@ shared machine, and every one passed.
 bucket sweep and the loading of three hash matrices, several hundred cycles
 after reset. The scheduler job covers a taken slot instead.
 
+Progress bounds
+~~~~~~~~~~~~~~~
+
+Both bounds are proved unbounded at the formal size: an operation ends
+within 88 busy cycles, and a running walk moves an entry or ends within
+1,080 cycles. The times below were measured on the machine shared with
+other work, each job alone and the two side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Engine
+     - Kind
+     - Time
+   * - ``upd_progress``
+     - smtbmc with yices, covers with bitwuzla
+     - k-induction, depth 8, and covers to depth 100
+     - 72 s alone, 88 s beside ``walk_progress``
+   * - ``walk_progress``
+     - smtbmc with yices, covers with bitwuzla
+     - k-induction, depth 8, assuming the lemmas of ``upd_progress``, and
+       covers to depth 80
+     - 127 s alone, 159 s beside ``upd_progress``
+
+The covers reach a LOADPOLY that waits for the builder (step 5), a move
+with both victim PROBEs and its WRITE, five slots in all (step 81), and a
+move of at least 80 busy cycles, the bound less the select stage (step
+87). For the walk they
+reach a step that follows one operation from each other source, with four
+slots between the two (step 71), and a walk that passes all four buckets
+without a move (step 73). The cover tasks hold the table ready and reset
+off after the first cycle, and fix the data inputs that the engine only
+carries, which shortens the search. The bucket cover also keeps the other
+sources quiet during the walk. Every trace found this way is still a trace
+of the free harness.
+
 Not proved
 ----------
 
 None of the table properties is proved unbounded. k-induction would need
 invariants on the update engine's internal registers, which the harness
 leaves alone so that it depends only on the units' ports and the memories.
-Property-directed reachability (``abc pdr``) did not close the progress
-bounds in 15 minutes, so they are checked in simulation only. Within these
+The progress bounds are proved at the formal size only, on the update and
+migration engines with free neighbours (see Progress bounds). The flow and
+host figures rest on the same formula and on the bound checker in
+simulation, and no proof runs at full size. Within these
 depths no relocation, stash entry, migration move or REHASH role swap is
 reached: a move needs an entry in the old way first
 and lands at about cycle 90, and a role swap after one move at about cycle

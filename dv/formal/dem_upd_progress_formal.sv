@@ -317,7 +317,8 @@ module dem_upd_progress_formal (
     end
   end
 
-  // Progress counters, counted as the bound checker counts them
+  // Progress counters, counted as the bound checker counts them. They stop
+  // one past their bound, which the assertions catch, to stay narrow.
   logic builder_busy;
   logic walk_step;
   logic [COUNT_BITS-1:0] busy_cycles;
@@ -578,8 +579,9 @@ module dem_upd_progress_formal (
 
 `ifdef DEM_FORMAL_STEER
   // Cover runs only: the table is ready and reset stays off from the second
-  // cycle. This shortens the search and keeps every trace found a trace of
-  // the free harness.
+  // cycle, and lookups and the data the engine only carries are fixed. This
+  // shortens the search, and every trace found is still one of the free
+  // harness.
   always_comb begin
     if (started) begin
       assume (rst_n && bkt_init_done && hash_ready);
@@ -597,25 +599,16 @@ module dem_upd_progress_formal (
 `endif
 
 `ifndef DEM_FORMAL_WALK
-`ifndef DEM_FORMAL_REACH
-  // Reachability: a LOADPOLY that waits for the builder, and the decision
-  // after a victim PROBE
+  // Reachability: a LOADPOLY that waits for the builder, a move with both
+  // victim PROBEs and its WRITE, and an operation that uses the slot part of
+  // the bound
   always_comb begin
     if (rst_n && started) begin
       cover (seq_state == ST_HASH_WAIT && build_done);
-      cover (seq_state == ST_DECIDE && seq_phase == PH_VICTIM);
-    end
-  end
-`else
-  // Deep reachability: a move with both victim PROBEs and its WRITE, and an
-  // operation that uses the slot part of the bound
-  always_comb begin
-    if (rst_n && started) begin
       cover (int'(op_slots) == DEM_OP_SLOTS_MAX);
       cover (!upd_busy && int'(busy_cycles) >= DEM_OP_CYCLES_MAX - DEM_STAGE_S);
     end
   end
-`endif
 `endif
 
 `ifdef DEM_FORMAL_WALK
@@ -628,7 +621,6 @@ module dem_upd_progress_formal (
   localparam integer STEP_FULL = 3 * (DEM_OP_CYCLES_MAX + 2);
   localparam integer STEP_EMPTY = 2 * (DEM_OP_CYCLES_MAX + 2) + 2 * AGE_GAP;
   localparam integer STEP_IDLE = 3;
-  localparam logic [1:0] WALK_IDLE = 2'd0;
   localparam logic [1:0] WALK_REQUEST = 2'd1;
   localparam logic [1:0] WALK_WAIT = 2'd2;
   localparam logic [1:0] SRC_CMD = 2'd0;
@@ -694,6 +686,7 @@ module dem_upd_progress_formal (
 
   always_comb begin
     if (rst_n && started) begin
+      // Proved by upd_progress
       assume (busy_cycles <= DEM_OP_CYCLES_MAX);
 
       // No matrix build during a walk
@@ -772,20 +765,24 @@ module dem_upd_progress_formal (
     end
   end
 
-`ifndef DEM_FORMAL_REACH
-  // Reachability: a step that waits for an operation from each other source
+`ifdef DEM_FORMAL_QUIET
+  // Reachability: a walk that passes every bucket without a move. The other
+  // sources are kept quiet during the walk to shorten the search.
   always_comb begin
     if (rst_n && started) begin
-      cover (upd_move_done && step_ops == 3);
+      assume (!lrn_ins_valid);
+      if (upd_mig_state != DEM_MIG_IDLE) begin
+        assume (!cmd_op_valid);
+      end
+      cover (walk_ending && !noroom_step && int'(empty_steps) == DEM_BUCKETS);
     end
   end
 `else
-  // Deep reachability: a step that waits for two operations of two slots
-  // or more, and a walk that passes every bucket without a move
+  // Reachability: a step that waits for an operation from each other
+  // source, four slots between them
   always_comb begin
     if (rst_n && started) begin
       cover (upd_move_done && step_ops == 3 && int'(step_cycles) >= 4 * AGE_GAP);
-      cover (walk_ending && !noroom_step && int'(empty_steps) == DEM_BUCKETS);
     end
   end
 `endif
@@ -796,5 +793,7 @@ module dem_upd_progress_formal (
     end
   end
 `endif
+
+  `undef DEM_OP_LEMMA
 
 endmodule

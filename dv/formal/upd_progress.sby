@@ -1,6 +1,8 @@
 # Progress of the update engine: an operation ends within DEM_OP_CYCLES_MAX
 # busy cycles, leaving out cycles in which LOADPOLY waits for the builder.
 # Unbounded (k-induction with lemmas on the sequencer and the scheduler).
+# The covers reach a five-slot move and an operation near the bound; their
+# traces are kept as witness files, because dumping every wire took minutes.
 [tasks]
 prove
 cover
@@ -9,11 +11,12 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 50
+cover: depth 100
+cover: vcd off
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 prove: read_slang -DDEM_SIZE_FORMAL -I include -I include/flow dem_upd_sched.v dem_upd_seq.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_mig.v dem_upd_progress_formal.sv --top dem_upd_progress_formal
