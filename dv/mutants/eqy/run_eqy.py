@@ -47,6 +47,9 @@ def prove(row, build, options):
                     work / "sizes" / "dem_build.vh")
     config = work / f"{row['id']}.eqy"
     shutil.copyfile(PROOF_DIR / f"{row['id']}.eqy", config)
+    # Wrappers that a proof reads beside the two copies
+    for wrapper in sorted([*PROOF_DIR.glob("*.v"), *PROOF_DIR.glob("*.sv")]):
+        shutil.copyfile(wrapper, work / wrapper.name)
 
     command = [options.eqy, "-f", "-j", str(options.jobs), config.name]
     start = time.monotonic()
