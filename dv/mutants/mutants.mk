@@ -10,7 +10,7 @@ MUTANT_EQY_JOBS ?= 4
 mutant_args = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
   --verilator $(or $(VERILATOR),verilator) --slang $(or $(SLANG),slang) \
   $(addprefix --id ,$(MUTANT_IDS)) $(addprefix --unit ,$(MUTANT_UNITS)) \
-  $(addprefix --rev ,$(MUTANT_REV))
+  $(addprefix --rev ,$(MUTANT_REV)) --eqy-jobs $(MUTANT_EQY_JOBS)
 
 .PHONY: mutants mutants-lint mutants-baseline mutants-eqy
 

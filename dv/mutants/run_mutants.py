@@ -284,6 +284,38 @@ def keep_logs(tree, dest):
         shutil.copyfile(log, dest / name)
 
 
+# Equivalence proofs
+
+def proof_file(row):
+    return MUTANT_DIR / "eqy" / f"{row['id']}.eqy"
+
+
+def prove_row(row, work, options, outcome):
+    """Run a survivor's eqy proof in both builds and record the verdict.
+
+    The row counts as equivalent only when every build's proof passes.
+    """
+    # Imported here because the proof runner imports this module
+    if str(MUTANT_DIR / "eqy") not in sys.path:
+        sys.path.insert(0, str(MUTANT_DIR / "eqy"))
+    from run_eqy import BUILDS, prove
+    settings = argparse.Namespace(build=work / "proof", rev=options.rev, jobs=options.eqy_jobs,
+                                  eqy=options.eqy)
+    failed = []
+    for build in BUILDS:
+        passed, seconds, note = prove(row, build, settings)
+        outcome["seconds"] += seconds
+        if not passed:
+            failed.append(f"{build}: {note}")
+    if failed:
+        outcome["result"] = "not-proved"
+        outcome["note"] = "; ".join([outcome["note"], *failed]).lstrip("; ")
+    else:
+        outcome["result"] = "equivalent"
+        outcome["note"] = "; ".join([outcome["note"], f"proved by {proof_file(row).relative_to(ROOT)}"
+                                     f" in {' and '.join(BUILDS)}"]).lstrip("; ")
+
+
 # One row
 
 def run_row(row, options):
@@ -314,6 +346,8 @@ def run_row(row, options):
                 outcome["result"] = "timeout"
             elif code == 0:
                 outcome["result"] = "survived"
+                if proof_file(row).exists():
+                    prove_row(row, work, options, outcome)
             elif formal_job(row["test"]):
                 verdicts = formal_verdicts(tree, formal_job(row["test"]))
                 if "FAIL" in verdicts:
@@ -378,13 +412,15 @@ def summarize(rows, outcomes, waivers, open_rows, dry_run):
         for unit in units:
             own = [row for row in rows if row["unit"] == unit]
             killed = sum(outcomes[row["id"]]["result"] == "killed" for row in own)
-            print(f"  {unit:8} {killed} of {len(own)} killed")
+            equivalent = sum(outcomes[row["id"]]["result"] == "equivalent" for row in own)
+            proved = f", {equivalent} equivalent" if equivalent else ""
+            print(f"  {unit:8} {killed} of {len(own)} killed{proved}")
 
     failing = False
     for row in rows:
         outcome = outcomes[row["id"]]
         result = outcome["result"]
-        if result in ("killed", "applied"):
+        if result in ("killed", "applied", "equivalent"):
             continue
         if result == "survived" and row["id"] in waivers:
             print(f"{row['id']} survived, waived: {waivers[row['id']]}")
@@ -394,13 +430,6 @@ def summarize(rows, outcomes, waivers, open_rows, dry_run):
         if result == "survived" and row["id"] in open_rows:
             print(f"{row['id']} survived, open known issue: {open_rows[row['id']]}")
             continue
-        # A proved mutant still runs its test; the proof itself is run by
-        # make mutants-eqy, which takes minutes per build
-        proof = MUTANT_DIR / "eqy" / f"{row['id']}.eqy"
-        if result == "survived" and proof.exists():
-            print(f"{row['id']} survived, equivalent by {proof.relative_to(MUTANT_DIR.parent.parent)}"
-                  " (make mutants-eqy)")
-            continue
         failing = True
         advice = {
             "survived": "needs a test that kills it or an equivalence proof",
@@ -409,6 +438,7 @@ def summarize(rows, outcomes, waivers, open_rows, dry_run):
             "ambiguous": "old text is in several files of its unit, so the row cannot be placed",
             "timeout": "ran out of wall-clock time, not a kill",
             "undecided": "the proof found no counterexample and did not pass, not a kill",
+            "not-proved": "survived its test and its equivalence proof did not pass",
         }[result]
         print(f"{row['id']} {result}: {row['file']}:{row['line']} {row['operator']} "
               f"({row['test']}) {advice}. {outcome['note']}".rstrip())
@@ -439,6 +469,9 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--slang", default="slang")
+    parser.add_argument("--eqy", default="eqy")
+    parser.add_argument("--eqy-jobs", type=int, default=4,
+                        help="eqy jobs of one equivalence proof")
     options = parser.parse_args()
     options.build = options.build.resolve()
 
