@@ -6,11 +6,13 @@ MUTANT_IDS ?=
 MUTANT_UNITS ?=
 MUTANT_REV ?=
 MUTANT_EQY_JOBS ?= 4
+MUTANT_EQY_TIMEOUT ?= 1800
 
 mutant_args = --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
   --verilator $(or $(VERILATOR),verilator) --slang $(or $(SLANG),slang) \
   $(addprefix --id ,$(MUTANT_IDS)) $(addprefix --unit ,$(MUTANT_UNITS)) \
-  $(addprefix --rev ,$(MUTANT_REV)) --eqy-jobs $(MUTANT_EQY_JOBS)
+  $(addprefix --rev ,$(MUTANT_REV)) --eqy-jobs $(MUTANT_EQY_JOBS) \
+  --eqy-timeout $(MUTANT_EQY_TIMEOUT)
 
 .PHONY: mutants mutants-lint mutants-baseline mutants-eqy
 
@@ -29,4 +31,4 @@ mutants-baseline:
 # Equivalence proofs in dv/mutants/eqy, each on both builds
 mutants-eqy:
 	python3 dv/mutants/eqy/run_eqy.py --build $(BUILD)/mutants/eqy --jobs $(MUTANT_EQY_JOBS) \
-	  $(addprefix --id ,$(MUTANT_IDS)) $(addprefix --rev ,$(MUTANT_REV))
+	  --timeout $(MUTANT_EQY_TIMEOUT) $(addprefix --id ,$(MUTANT_IDS)) $(addprefix --rev ,$(MUTANT_REV))

@@ -300,7 +300,7 @@ def prove_row(row, work, options, outcome):
         sys.path.insert(0, str(MUTANT_DIR / "eqy"))
     from run_eqy import BUILDS, prove
     settings = argparse.Namespace(build=work / "proof", rev=options.rev, jobs=options.eqy_jobs,
-                                  eqy=options.eqy)
+                                  eqy=options.eqy, timeout=options.eqy_timeout)
     failed = []
     for build in BUILDS:
         passed, seconds, note = prove(row, build, settings)
@@ -472,6 +472,8 @@ def main():
     parser.add_argument("--eqy", default="eqy")
     parser.add_argument("--eqy-jobs", type=int, default=4,
                         help="eqy jobs of one equivalence proof")
+    parser.add_argument("--eqy-timeout", type=float, default=1800.0,
+                        help="wall-clock limit of one build's equivalence proof in seconds")
     options = parser.parse_args()
     options.build = options.build.resolve()
 

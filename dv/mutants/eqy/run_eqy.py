@@ -3,7 +3,9 @@
 
 import argparse
 import io
+import os
 import shutil
+import signal
 import subprocess
 import sys
 import tarfile
@@ -53,14 +55,27 @@ def prove(row, build, options):
 
     command = [options.eqy, "-f", "-j", str(options.jobs), config.name]
     start = time.monotonic()
+    timed_out = False
     with open(work / "eqy.log", "w", encoding="utf-8") as log:
-        code = subprocess.run(command, cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(command, cwd=work, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=options.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code, timed_out = None, True
     seconds = time.monotonic() - start
 
     # eqy leaves a PASS file only when every partition was proved
     passed = code == 0 and (work / row["id"] / "PASS").exists()
-    note = where if passed else f"{where}; no proof, see {work / 'eqy.log'}".lstrip("; ")
-    return passed, seconds, note
+    if passed:
+        note = where
+    elif timed_out:
+        note = f"{where}; timed out after {options.timeout:.0f} s, see {work / 'eqy.log'}"
+    else:
+        note = f"{where}; no proof, see {work / 'eqy.log'}"
+    return passed, seconds, note.lstrip("; ")
 
 
 def main():
@@ -72,6 +87,8 @@ def main():
     parser.add_argument("--rev", help="prove on this commit instead of the working tree")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--eqy", default="eqy")
+    parser.add_argument("--timeout", type=float, default=1800.0,
+                        help="wall-clock limit of one build's proof in seconds")
     options = parser.parse_args()
     options.build = options.build.resolve()
 
