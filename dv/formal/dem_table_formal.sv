@@ -138,6 +138,126 @@ module dem_table_formal (
     end
   end
 
+`ifdef DEM_FORMAL_SCENARIO_PLACE
+  `define DEM_FORMAL_SCENARIO
+`endif
+`ifdef DEM_FORMAL_SCENARIO_MOVE
+  `define DEM_FORMAL_SCENARIO
+`endif
+
+  wire engine_rst_n = dut.u_upd.rst_n;
+  wire op_taken = dut.u_upd.cmd_op_valid && dut.u_upd.upd_op_ready;
+
+  // A scenario offers its next command as soon as the engine is free. The
+  // table changes only in update slots and a command that comes later only
+  // moves its slots later, while lookups stay free in every cycle, so every
+  // offset between a slot and a lookup is still seen.
+  wire command_wanted = engine_rst_n && dut.u_upd.upd_table_ready && !dut.u_upd.upd_busy;
+
+`ifdef DEM_FORMAL_SCENARIO
+  // Scenario jobs: reset only in the first cycle. A later reset leaves the
+  // reset registers as the first one does and every other register and
+  // memory with a value it could also have started with, so a run with a
+  // later reset continues like a shorter run from the start, which the same
+  // job already checks.
+  always @(*) begin
+    if (!first_cycle) begin
+      assume (rst_n);
+    end
+  end
+
+  // Lookups of the tracked key only, with tag 0. At the formal size there is
+  // no learn unit, and every memory is read by the slot at one stage and
+  // written only by a WRITE slot, so lookups cannot change the table. The
+  // tag is only carried to the result.
+  always @(*) begin
+    if (lkp_valid) begin
+      assume (lkp_key == tracked_key);
+    end
+    assume (lkp_tag == {DEM_TAG_BITS{1'b0}});
+  end
+
+  // The scenarios run past SET_KEYS slots, but an INSERT of a key that is
+  // not present takes a PROBE and a WRITE at least, because FULL without a
+  // WRITE needs a full stash. The eight slots of the placement jobs thus
+  // use at most four keys and the migration jobs one.
+`endif
+
+`ifdef DEM_FORMAL_NO_LOOKUPS
+  // No lookups, for the jobs that check only the table, which lookups
+  // cannot change (see above)
+  always @(*) begin
+    assume (!lkp_valid);
+  end
+`endif
+
+`ifdef DEM_FORMAL_SCENARIO_PLACE
+  // Placement scenario: INSERTs only, with free keys of the set and free
+  // actions. The free hash can give set keys the same buckets and digests, so
+  // the third INSERT can find no eligible candidate, relocate a victim or go
+  // to the stash.
+  always @(*) begin
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (dut.u_upd.cmd_op_opcode == DEM_OP_INSERT);
+    end
+    if (command_wanted) begin
+      assume (dut.u_upd.cmd_op_valid);
+    end
+  end
+`endif
+
+`ifdef DEM_FORMAL_SCENARIO_MOVE
+  // Migration scenario: one INSERT, then a LOADPOLY of the spare or not, then
+  // a REHASH of an active way into the spare, and no command after it, so
+  // the walk has the engine to itself and moves the key and swaps the roles
+  // within the depth. A second INSERT would add five slots and put the swap
+  // past the depth. The key, its action, the from way and the hash of every
+  // way (the spare's included) stay free.
+  reg insert_taken;
+  reg loadpoly_taken;
+  reg rehash_taken;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      insert_taken   <= 1'b0;
+      loadpoly_taken <= 1'b0;
+      rehash_taken   <= 1'b0;
+    end else if (op_taken) begin
+      insert_taken <= 1'b1;
+      if (dut.u_upd.cmd_op_opcode == DEM_OP_LOADPOLY) begin
+        loadpoly_taken <= 1'b1;
+      end
+      if (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH) begin
+        rehash_taken <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (!rehash_taken);
+      if (!insert_taken) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_INSERT);
+      end else if (!loadpoly_taken) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_LOADPOLY ||
+                dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+      end else begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+      end
+      if (dut.u_upd.cmd_op_opcode == DEM_OP_LOADPOLY) begin
+        assume (dut.u_upd.cmd_op_way == dut.u_upd.upd_spare);
+      end
+      if (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH) begin
+        assume (dut.u_upd.cmd_op_way < DEM_WAYS && dut.u_upd.cmd_op_way != dut.u_upd.upd_spare);
+        assume (dut.u_upd.cmd_op_to == dut.u_upd.upd_spare);
+      end
+    end
+    if (command_wanted && !rehash_taken) begin
+      assume (dut.u_upd.cmd_op_valid);
+    end
+  end
+`endif
+
   // Table as lookups see it. A WRITE slot writes the bucket memories at _f,
   // the stash at _m and the key banks at _d, so in its _m and _d cycles we
   // take the key bank words, and in its _m cycle the stash entry, from the
@@ -278,8 +398,6 @@ module dem_table_formal (
 
   // Present: an INSERT of the tracked key completed with OK, STASHED or
   // EXISTS, and no DELETE of it has been taken since
-  wire engine_rst_n = dut.u_upd.rst_n;
-  wire op_taken = dut.u_upd.cmd_op_valid && dut.u_upd.upd_op_ready;
   wire op_tracked = dut.u_upd.cmd_op_key == tracked_key;
   reg  insert_pending;
   reg  present;
@@ -350,6 +468,56 @@ module dem_table_formal (
     end
   end
 
+`endif
+
+`ifdef DEM_FORMAL_EVENTS
+  // Scenario events, each where its writes land (the key banks at _d) or the
+  // roles change, so a proof to the same depth is known to reach them
+  wire relocation_lands = write_at_d && dut.u_upd.u_write.upd_evict_valid;
+  wire stash_entry_lands = write_at_d && dut.u_upd.u_write.upd_stash_plan &&
+      dut.u_upd.u_write.upd_stash_plan_valid && !dut.u_upd.u_write.upd_vacate_valid;
+  wire move_lands = write_at_d && dut.u_upd.u_write.upd_vacate_valid;
+  wire role_swap = dut.u_upd.upd_fin_end && !dut.u_upd.upd_end_paused;
+
+  // The tracked key moved by the walk, and tracked lookups in flight across
+  // the role swap
+  reg tracked_moved;
+  reg swap_crossed[1:RES_DELAY];
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      tracked_moved <= 1'b0;
+      for (stage = 1; stage <= RES_DELAY; stage = stage + 1) begin
+        swap_crossed[stage] <= 1'b0;
+      end
+    end else begin
+      if (move_lands && dut.u_upd.upd_op_key == tracked_key) begin
+        tracked_moved <= 1'b1;
+      end
+      swap_crossed[1] <= role_swap;
+      for (stage = 2; stage <= RES_DELAY; stage = stage + 1) begin
+        swap_crossed[stage] <= swap_crossed[stage-1] || role_swap;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (checks_on) begin
+`ifdef DEM_FORMAL_SCENARIO_PLACE
+      cover (relocation_lands);
+      cover (stash_entry_lands);
+`endif
+`ifdef DEM_FORMAL_SCENARIO_MOVE
+`ifndef DEM_FORMAL_EVENTS_SWAP
+      cover (move_lands);
+`else
+      cover (role_swap);
+      cover (tracked_history[RES_DELAY] && swap_crossed[RES_DELAY] && tracked_moved &&
+             res_valid && res_hit);
+`endif
+`endif
+    end
+  end
 `endif
 
 `ifdef DEM_FORMAL_REACH
