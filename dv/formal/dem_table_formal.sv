@@ -144,6 +144,9 @@ module dem_table_formal (
 `ifdef DEM_FORMAL_SCENARIO_MOVE
   `define DEM_FORMAL_SCENARIO
 `endif
+`ifdef DEM_FORMAL_SCENARIO_SWAP
+  `define DEM_FORMAL_SCENARIO
+`endif
 
   wire engine_rst_n = dut.u_upd.rst_n;
   wire op_taken = dut.u_upd.cmd_op_valid && dut.u_upd.upd_op_ready;
@@ -253,6 +256,42 @@ module dem_table_formal (
       end
     end
     if (command_wanted && !rehash_taken) begin
+      assume (dut.u_upd.cmd_op_valid);
+    end
+  end
+`endif
+
+`ifdef DEM_FORMAL_SCENARIO_SWAP
+  // Swap scenario: a REHASH of an active way into the spare, then one INSERT
+  // while the walk runs, and no command after it. The old way is empty, so
+  // the walk only scans it and swaps the roles about 50 cycles sooner than
+  // after a move, while the key, placed in the other active way, is looked
+  // up across the swap. The key, its action and the from way stay free.
+  reg swap_rehash_taken;
+  reg swap_insert_taken;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      swap_rehash_taken <= 1'b0;
+      swap_insert_taken <= 1'b0;
+    end else if (op_taken) begin
+      swap_rehash_taken <= 1'b1;
+      swap_insert_taken <= swap_rehash_taken;
+    end
+  end
+
+  always @(*) begin
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (!swap_insert_taken);
+      if (!swap_rehash_taken) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+        assume (dut.u_upd.cmd_op_way < DEM_WAYS && dut.u_upd.cmd_op_way != dut.u_upd.upd_spare);
+        assume (dut.u_upd.cmd_op_to == dut.u_upd.upd_spare);
+      end else begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_INSERT);
+      end
+    end
+    if (command_wanted && !swap_insert_taken) begin
       assume (dut.u_upd.cmd_op_valid);
     end
   end
@@ -506,6 +545,10 @@ module dem_table_formal (
 `ifdef DEM_FORMAL_SCENARIO_PLACE
       cover (relocation_lands);
       cover (stash_entry_lands);
+`endif
+`ifdef DEM_FORMAL_SCENARIO_SWAP
+      cover (role_swap);
+      cover (tracked_history[RES_DELAY] && swap_crossed[RES_DELAY] && res_valid && res_hit);
 `endif
 `ifdef DEM_FORMAL_SCENARIO_MOVE
 `ifndef DEM_FORMAL_EVENTS_SWAP
