@@ -1,0 +1,48 @@
+# Reach check of the migration scenario: a move lands at cycle 93, the roles
+# swap at cycle 161, and a lookup of the moved key accepted before the swap
+# hits at cycle 163. Covers are searched from step 85 (move) and 150 (swap)
+# only. Run by make formal-long, 11 min (58 s and 611 s).
+
+[tasks]
+move
+swap
+
+[options]
+mode cover
+move: depth 110
+move: skip 85
+swap: depth 180
+swap: skip 150
+
+[engines]
+smtbmc --nopresat yices
+
+[script]
+move: read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_SCENARIO_MOVE -DDEM_FORMAL_KEY_COUNT=2 -DDEM_FORMAL_EVENTS --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_seq.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
+swap: read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_SCENARIO_MOVE -DDEM_FORMAL_KEY_COUNT=2 -DDEM_FORMAL_EVENTS -DDEM_FORMAL_EVENTS_SWAP --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_seq.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
+prep -top dem_table_formal
+memory_map
+opt_clean
+
+[files]
+dem_formal.vh
+../../rtl/include/flow/dem_build.vh
+../../rtl/include/dem_defs.vh
+../../rtl/dem_reset_sync.v
+../../rtl/dem_ram_sp.v
+../../rtl/dem_fifo.v
+dem_hash_formal.v
+../../rtl/dem_bkt.v
+../../rtl/dem_key_stash.v
+../../rtl/dem_key.v
+../../rtl/dem_upd_sched.v
+../../rtl/dem_upd_seq.v
+../../rtl/dem_upd_place.v
+../../rtl/dem_upd_write.v
+../../rtl/dem_upd_roles.v
+../../rtl/dem_upd_cpl.v
+../../rtl/dem_upd.v
+dem_cmd_formal.v
+../../rtl/dem_mig.v
+../../rtl/dem_top.v
+dem_table_formal.sv

@@ -1,0 +1,40 @@
+# Reach check of the swap scenario: the roles swap at cycle 113, and a lookup
+# of the key accepted before the swap hits at cycle 115. Covers are searched
+# from step 95 only. Run by make formal-long, 2 min (115 s).
+
+[options]
+mode cover
+depth 130
+skip 95
+
+[engines]
+smtbmc --nopresat yices
+
+[script]
+read_slang -DDEM_SIZE_FORMAL -DDEM_FORMAL_SCENARIO_SWAP -DDEM_FORMAL_KEY_COUNT=2 -DDEM_FORMAL_EVENTS --top dem_table_formal dem_reset_sync.v dem_ram_sp.v dem_fifo.v dem_hash_formal.v dem_bkt.v dem_key_stash.v dem_key.v dem_upd_sched.v dem_upd_seq.v dem_upd_place.v dem_upd_write.v dem_upd_roles.v dem_upd_cpl.v dem_upd.v dem_cmd_formal.v dem_mig.v dem_top.v dem_table_formal.sv
+prep -top dem_table_formal
+memory_map
+opt_clean
+
+[files]
+dem_formal.vh
+../../rtl/include/flow/dem_build.vh
+../../rtl/include/dem_defs.vh
+../../rtl/dem_reset_sync.v
+../../rtl/dem_ram_sp.v
+../../rtl/dem_fifo.v
+dem_hash_formal.v
+../../rtl/dem_bkt.v
+../../rtl/dem_key_stash.v
+../../rtl/dem_key.v
+../../rtl/dem_upd_sched.v
+../../rtl/dem_upd_seq.v
+../../rtl/dem_upd_place.v
+../../rtl/dem_upd_write.v
+../../rtl/dem_upd_roles.v
+../../rtl/dem_upd_cpl.v
+../../rtl/dem_upd.v
+dem_cmd_formal.v
+../../rtl/dem_mig.v
+../../rtl/dem_top.v
+dem_table_formal.sv
