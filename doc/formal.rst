@@ -66,6 +66,62 @@ The table is read as lookups see it: in the two cycles between a WRITE
 slot's bucket write and its key bank write, the key bank words and the stash
 entry are taken from the update engine's write port.
 
+With free commands the solver reaches one or two table writes, but the cases
+that move a key need more slots than that. A relocation is done by the
+seventh update slot (two INSERTs and a third that probes a victim), a stash
+entry by the eighth, and a role swap by the ninth (an INSERT, a SCAN, PROBE
+and WRITE for the move, and a SCAN of every bucket to find the old way
+empty). The scenario jobs therefore run the same harness with the commands
+held to one sequence, chosen by a define, while keys, actions, ways, the
+hash and the lookups of the tracked key stay free. A scenario proof covers
+only its own scenario.
+
+* Placement (``DEM_FORMAL_SCENARIO_PLACE``): INSERTs only, over the set
+  of six keys. The free hash can give keys the same buckets and digests in
+  both active ways, so a third INSERT can find no eligible candidate. It
+  then relocates a victim into the victim's other way, or goes to the stash
+  when no victim can move.
+* Migration (``DEM_FORMAL_SCENARIO_MOVE``): one INSERT, then a LOADPOLY of
+  the spare or none, then a REHASH of either active way into the spare, and
+  no command after it, over a set of two keys. The walk moves the key and
+  swaps the roles, and lookups of the key run across both. The key is the
+  only entry, so its move goes to the other active way, which ties with the
+  empty spare and has the lower number. A second INSERT could send it to the
+  spare instead, but adds five slots and puts the swap past the depth.
+* Swap (``DEM_FORMAL_SCENARIO_SWAP``): a REHASH of either active way into
+  the spare first, then one INSERT while the walk runs, and no command
+  after it, over a set of two keys. The old way is empty, so the walk only
+  scans its four buckets and the roles swap 48 cycles sooner than after a
+  move, while lookups of the key, placed in the other active way, run
+  across the swap.
+
+The scenario jobs also restrict the rest of the run, each restriction
+commented in the harness with its reason:
+
+* Reset is asserted in the first cycle only. A later reset leaves every
+  register at its reset value or at a value it could have started with, so
+  the run after it is a shorter run from the start, which the job checks
+  anyway.
+* The next command is offered as soon as the update engine is free. A later
+  command only moves its slots, and lookups stay free in every cycle, so
+  every offset between a slot and a lookup is still seen.
+* Lookups are of the tracked key only, with tag 0, or there are none in the
+  jobs that check only the table. At the formal size there is no learn
+  unit, and every memory is read by the slot at one stage and written only
+  by a WRITE slot, so lookups cannot change the table.
+* The key set still covers every choice of keys, although the runs pass
+  six slots. An INSERT of a key that is not present takes a PROBE and a
+  WRITE at least (FULL without a WRITE needs a full stash), so the eight
+  slots of a placement run use at most four keys. The migration jobs have
+  a set of two keys, one for their INSERT and one that the tracked key may
+  be instead.
+
+A cover job under the same assumptions shows that each scenario reaches its
+events (the write of a relocation, of a stash entry and of a move landing in
+the key banks, the role swap, and a lookup of the moved key accepted before
+the swap that hits after it) and the cycle at which each is first reached.
+The results below give each proof's depth and the events within it.
+
 .. list-table::
    :header-rows: 1
 
@@ -187,48 +243,138 @@ Results
 Table invariants
 ~~~~~~~~~~~~~~~~
 
-Each job is bounded model checking from reset (``abc bmc3``, or a cover
-search for the reach job) and states its depth in its own file. The depths
-are what two CI cores allow within the job time limit: the first operation
-takes its PROBE slot at about cycle 23 and its WRITE lands at about cycle 42,
-so the jobs cover every command sequence with one table write, and lookups
-accepted before and after it. The reach job shows that a lookup of a freshly
-inserted key returns its hit at cycle 57. Run times were measured with two
-jobs side by side on a shared machine, about nine minutes for the four that
-``make formal`` runs. Two deeper jobs run outside CI, by ``make
-formal-long``, and reach the second table write (about cycle 74).
+Each job is bounded model checking from reset, or a cover search for the
+reach jobs, and states its depth and run time in its own file. The first
+four jobs take any command sequence. Their depths are what two CI cores
+allow within the job time limit: the first operation takes its PROBE slot at
+about cycle 23 and its WRITE lands at about cycle 42, so they cover every
+command sequence with one table write, and lookups accepted before and after
+it. Run times were measured with two or three jobs side by side on a shared
+machine, about nine minutes for the four that ``make formal`` runs. The
+other jobs run outside CI, by ``make formal-long``: two deeper ones with
+any commands, which reach the second table write (about cycle 74), and the
+scenario jobs, whose events are shown by their reach jobs at the cycles
+given. Every job listed passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
      - Properties
-     - Kind
+     - Scenario
+     - Kind and depth
+     - Events reached (cycle)
      - Run time
    * - ``table_buckets``
      - digests unique, occupancy, empty spare
-     - bounded, BMC to depth 56
+     - any commands
+     - BMC, depth 56
+     - one table write (42)
      - 5 min (306 s)
    * - ``table_keys``
      - one copy of every key, keys in their own bucket with their digest
-     - bounded, BMC to depth 52
+     - any commands
+     - BMC, depth 52
+     - one table write (42)
      - 4 min (252 s)
    * - ``table_lookup``
      - at most one hit, exactly one for a present key
-     - bounded, BMC to depth 60
+     - any commands
+     - BMC, depth 60
+     - lookups after one table write
      - 2 to 4 min (137 s alone, 219 s beside another job)
    * - ``table_reach``
-     - a present key's lookup hits within the depth (cover)
-     - cover to depth 60
+     - cover of the events
+     - any commands
+     - cover, depth 60
+     - a present key's lookup hits (57)
      - 4 min (226 s)
    * - ``table_buckets_long``
-     - as ``table_buckets``, over two table writes
-     - bounded, BMC to depth 80, ``make formal-long``
+     - as ``table_buckets``
+     - any commands
+     - BMC, depth 80
+     - two table writes (74)
      - 18 min (1,088 s)
    * - ``table_keys_long``
-     - as ``table_keys``, over two table writes
-     - bounded, BMC to depth 80, ``make formal-long``
+     - as ``table_keys``
+     - any commands
+     - BMC, depth 80
+     - two table writes (74)
      - 24 min (1,432 s)
+   * - ``table_place``
+     - as ``table_buckets`` and ``table_keys``
+     - placement
+     - BMC, depth 140
+     - relocation (125)
+     - 42 min (2,508 s)
+   * - ``table_place_reach``
+     - cover of the events
+     - placement
+     - cover, depth 110 to 150
+     - relocation (125), stash entry (141)
+     - 3 min (207 s)
+   * - ``table_move``
+     - as ``table_buckets`` and ``table_keys``
+     - migration
+     - BMC, depth 142
+     - move (93)
+     - 41 min (2,480 s)
+   * - ``table_move_lookup``
+     - as ``table_lookup``
+     - migration
+     - BMC, depth 140
+     - move (93)
+     - 42 min (2,490 s)
+   * - ``table_move_reach``
+     - cover of the events
+     - migration
+     - cover, depth 85 to 110 and 150 to 180
+     - move (93), role swap (161), lookup of the moved key across the swap
+       (163)
+     - 11 min (58 s and 611 s)
+   * - ``table_swap``
+     - all of the above
+     - swap
+     - BMC, depth 115
+     - role swap (113)
+     - 31 min (1,865 s)
+   * - ``table_swap_lookup``
+     - as ``table_lookup``
+     - swap
+     - BMC, depth 125
+     - role swap (113), lookups of the key across the swap (first at 115)
+     - 19 min (1,139 s)
+   * - ``table_swap_reach``
+     - cover of the events
+     - swap
+     - cover, depth 95 to 130
+     - role swap (113), lookup of the key across the swap (115)
+     - 2 min (115 s)
+
+The cycle of a relocation, stash entry or move is the one in which its key
+bank write lands, and the lookup across the swap is counted at its result.
+The scenario proofs get slower with every step, and their last steps took
+up to several minutes each (step 140 of ``table_place`` ran for nine
+minutes without an answer). The depths of ``table_place``, ``table_move``,
+``table_move_lookup`` and ``table_swap`` are therefore steps that a deeper
+run passed within about 45 minutes on the shared machine, and their run
+times are the times at which it passed them, before it was stopped. Only
+``table_swap_lookup`` ran to its own depth. So the stash entry, and the
+role swap after a move, are reached by the reach jobs but lie past the
+proofs' depths. The swap scenario exists to
+bring a role swap, with a present key looked up across it, within a
+proof's depth.
+The engines were compared on the placement proof. With reset and command
+timing free, ``abc bmc3`` and ``smtbmc`` with yices both slowed to 30 to 100
+seconds a step before step 60, far too slow for depth 145. With the
+scenario restrictions, yices passed step 54 in 70 seconds but then spent
+over five minutes on single steps, while ``abc bmc3`` stayed under 40
+seconds a step, so the placement proof uses ``abc bmc3``. The migration
+jobs use ``smtbmc`` with yices (without the presat check), which stayed
+under about 40 seconds a step there. Keeping the memories as arrays instead of
+``memory_map`` made yices take 20 seconds a step by step 9, and ``btor
+btormc`` took one to two minutes a bound near bound 90 in a cover search
+with reset and command timing free.
 
 Slot scheduler, queues and AXI4-Lite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -279,11 +425,22 @@ None of the table properties is proved unbounded. k-induction would need
 invariants on the update engine's internal registers, which the harness
 leaves alone so that it depends only on the units' ports and the memories.
 Property-directed reachability (``abc pdr``) did not close the progress
-bounds in 15 minutes, so they are checked in simulation only. Within these
-depths no relocation, stash entry, migration move or REHASH role swap is
-reached: a move needs an entry in the old way first
-and lands at about cycle 90, and a role swap after one move at about cycle
-175. These cases, DR2 among them, are covered by the simulation checker in
-the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
-``rehash_fill85_dr3``, ``rehash_fill90_dr3``) and not by a proof. The
-AXI4-Lite slave and the command unit's own checks are outside these jobs.
+bounds in 15 minutes, so they are checked in simulation only. With any
+command sequence the proofs reach two table writes. Relocation, a
+migration move and a role swap are proved only in the scenarios above, to
+their depths: a relocation by ``table_place``, the move of a lone key by
+``table_move`` and ``table_move_lookup``, and a role swap with a present
+key looked up across it by ``table_swap`` and ``table_swap_lookup``, whose
+walk moved nothing. A
+stash entry, and the swap after a move with the moved key looked up across
+it (the case of DR2), are reached by the reach jobs but lie past every
+proof's depth. Note that the walk scans the old bucket once more after its
+last move, so the swap comes more than 16 cycles after that move's WRITE
+slot, and no lookup is in flight across both. No proof has a move into the
+spare (a lone key moves to the other active way), a relocation or stash
+entry during a migration, a walk that pauses with STASHFULL or resumes, a
+DELETE or MODIFY between moves, or a lookup across a relocation. These
+cases are covered by the simulation checker in the migration tests
+(``rehash_swap_dr2``, ``rehash_stashfull``, ``rehash_fill85_dr3``,
+``rehash_fill90_dr3``). The AXI4-Lite slave and the command unit's own
+checks are outside these jobs.
