@@ -136,11 +136,11 @@ Both builds meet every sign-off rule at both corners. The figures below
 were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
 PNR_CORES=2``, run side by side on a machine shared with other jobs, and the
 equivalence check proved each routed netlist against the RTL it was built
-from. The RTL has changed once since, when the ID register took the value
-0x44454D10 of version 1.0 in place of 0x44454D01. That constant feeds only
-the register read mux, and the layout and the gate-level runs below have
-not been repeated with it. Slacks are after extraction of the routed wires.
-Cells exclude taps and fillers.
+from, the RTL of release 1.0. The only later RTL change adds unused
+localparams to the shared include file, and ``make pnr-eqcheck-flow`` and
+``make pnr-eqcheck-host`` proved both routed netlists equivalent to the
+changed RTL as well. Slacks are after extraction of the routed wires. Cells
+exclude taps and fillers.
 
 .. list-table::
    :header-rows: 1
@@ -149,14 +149,14 @@ Cells exclude taps and fillers.
      - Flow
      - Host
    * - Setup worst slack, WC / BC
-     - +200.5 ps / +897.5 ps
-     - +373.6 ps / +879.5 ps
+     - +261.0 ps / +870.6 ps
+     - +572.3 ps / +1,067.2 ps
    * - Setup TNS, WC / BC
      - 0 / 0
      - 0 / 0
    * - Hold worst slack, WC / BC
-     - +45.1 ps / +18.7 ps
-     - +27.9 ps / +15.8 ps
+     - +45.5 ps / +15.6 ps
+     - +30.7 ps / +16.9 ps
    * - Hold TNS, WC / BC
      - 0 / 0
      - 0 / 0
@@ -164,29 +164,29 @@ Cells exclude taps and fillers.
      - 0
      - 0
    * - Nets routed
-     - 422,527 of 422,527
-     - 179,096 of 179,096
+     - 423,043 of 423,043
+     - 177,949 of 177,949
    * - Standard cells
-     - 414,080
-     - 175,319
+     - 414,596
+     - 174,172
    * - Macros
      - 135
      - 55
    * - Design area (cells and macros)
-     - 144,085 um2
-     - 64,494 um2
+     - 144,387 um2
+     - 64,517 um2
    * - Core area
-     - 345,973 um2
-     - 156,353 um2
+     - 345,910 um2
+     - 156,332 um2
    * - Utilization
-     - 41.6%
-     - 41.2%
+     - 41.7%
+     - 41.3%
    * - Power at 450 MHz, WC / BC
-     - 223.0 mW / 249.0 mW
-     - 96.2 mW / 110.0 mW
+     - 224.0 mW / 251.0 mW
+     - 96.4 mW / 110.0 mW
    * - Layout, floorplan to final report
-     - 15.8 min on 3 cores
-     - 8.9 min on 2 cores
+     - 32.3 min on 3 cores
+     - 19.5 min on 2 cores
    * - Equivalence of the routed netlist
      - Equivalent, 135 macros compared at their pins
      - Equivalent, 55 macros compared at their pins
@@ -209,13 +209,13 @@ Gate-level runs, measured by ``make gls`` (seed 1):
      - Completions checked
      - Cycles after reset with every control output known
    * - flow
-     - 357,620
+     - 357,379
      - ``smoke`` passed
      - 2,101
      - 15
      - 2,660 of 2,660
    * - host
-     - 158,510
+     - 158,481
      - ``smoke`` passed
      - 1,600
      - 15
