@@ -15,7 +15,7 @@ include tools/pnr.mk
 
 # Test fragments of the testbench
 DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk \
-  dv/coverage/coverage.mk dv/formal/formal.mk dv/gls/gls.mk
+  dv/coverage/coverage.mk dv/formal/formal.mk dv/gls/gls.mk dv/tests/soak.mk
 TEST_TARGETS :=
 .DEFAULT_GOAL := all
 include $(DV_FRAGMENTS)
