@@ -61,7 +61,7 @@ $(addprefix soak-sim-,$(SOAK_RUNS)): soak-sim-%:
 
 soak_one = start=$$(date +%s); \
   if nice -n 10 $(MAKE) --no-print-directory $$0 > $(SOAK_DIR)/runs/$$0.log 2>&1; then \
-    if grep -q '^KNOWN ISSUE' $(SOAK_DIR)/runs/$$0.log; then result=known; else result=passed; fi; \
+    if grep -q "^KNOWN ISSUE" $(SOAK_DIR)/runs/$$0.log; then result=known; else result=passed; fi; \
   else result=failed; fi; \
   echo "$$result: $$0 ($$(( $$(date +%s) - start )) s)" | tee -a $(SOAK_DIR)/runs/results.txt
 
@@ -78,6 +78,7 @@ soak:
 	@for target in $$(sed -n 's/^failed: \([^ ]*\) .*/\1/p' $(SOAK_DIR)/runs/results.txt); do \
 	  echo "== $$target"; tail -n 15 $(SOAK_DIR)/runs/$$target.log; \
 	done
+	@test -f $(SOAK_DIR)/runs/results.txt || { echo "FAIL soak: no results"; exit 1; }
 	@pass=$$(grep -c '^passed:' $(SOAK_DIR)/runs/results.txt); \
 	known=$$(grep -c '^known:' $(SOAK_DIR)/runs/results.txt); \
 	fail=$$(grep -c '^failed:' $(SOAK_DIR)/runs/results.txt); \
