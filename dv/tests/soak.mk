@@ -16,8 +16,13 @@ SOAK_FLOW_ONLY := learn_b2b learn_dr1 learn_full cov_learn_reset
 # make soak reports them as known failures instead of failing.
 SOAK_KNOWN_FAIL :=
 
+# A shorter run can name its tests in SOAK_TESTS and take the first
+# SOAK_SEED_LIMIT seeds of each
 SOAK_TESTS := $(shell awk '!/^\#/ && NF > 1 {print $$1}' $(SOAK_SEEDS))
-soak_seeds = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) print $$i}' $(SOAK_SEEDS))
+SOAK_SEED_LIMIT ?=
+soak_all_seeds = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) print $$i}' $(SOAK_SEEDS))
+soak_seeds = $(if $(SOAK_SEED_LIMIT),$(wordlist 1,$(SOAK_SEED_LIMIT),$(call soak_all_seeds,$(1))), \
+  $(call soak_all_seeds,$(1)))
 soak_builds = $(if $(filter $(1),$(SOAK_FLOW_ONLY)),flow,$(TB_BUILDS))
 SOAK_RUNS := $(foreach test,$(SOAK_TESTS),$(foreach build,$(call soak_builds,$(test)), \
   $(foreach seed,$(call soak_seeds,$(test)),$(build)-$(test)-$(seed))))
@@ -65,7 +70,7 @@ soak_one = start=$$(date +%s); \
   else result=failed; fi; \
   echo "$$result: $$0 ($$(( $$(date +%s) - start )) s)" | tee -a $(SOAK_DIR)/runs/results.txt
 
-# Every run, longest tests first as listed in the seed file. Known failures
+# Every run, in the order of the seed file. Known failures
 # are counted and named, and any other failure or missing result fails.
 soak:
 	@if [ -z "$(strip $(SOAK_RUN_TARGETS))" ]; then echo "FAIL soak: no runs"; exit 1; fi
