@@ -5,6 +5,8 @@ SOAK_DIR := $(BUILD)/soak
 SOAK_JOBS ?= $(NPROC)
 # vlt is Verilator, sim the simulator
 SOAK_TOOLS ?= vlt sim
+# Simulator threads per run, so that SOAK_JOBS runs take SOAK_JOBS cores
+SOAK_SIM_THREADS ?= 1
 # Wall-clock limit of one run in seconds, on top of the testbench's own watchdog
 SOAK_TIMEOUT ?= 5400
 
@@ -32,7 +34,7 @@ SOAK_RUN_TARGETS := $(foreach tool,$(SOAK_TOOLS),$(addprefix soak-$(tool)-,$(SOA
 # seed list swapped and the Verilator model kept apart from the coverage one.
 # Their own known failures are cleared, so only SOAK_KNOWN_FAIL applies.
 SOAK_MAKE = $(MAKE) --no-print-directory TB_SEEDS=$(SOAK_SEEDS) COV_SEEDS=$(SOAK_SEEDS) \
-  COV_DIR=$(SOAK_DIR)/vlt TB_KNOWN_FAIL= COV_KNOWN_FAIL=
+  COV_DIR=$(SOAK_DIR)/vlt TB_KNOWN_FAIL= COV_KNOWN_FAIL= SIM_THREADS=$(SOAK_SIM_THREADS)
 soak_known = $(if $(filter $(1) $(patsubst soak-%,%,$(1)) $(patsubst soak-vlt-%,%,$(patsubst soak-sim-%,%,$(1))),$(SOAK_KNOWN_FAIL)), \
   echo "KNOWN ISSUE $(1) fails as listed in the README's known issues", exit 1)
 
