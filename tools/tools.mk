@@ -29,13 +29,14 @@ synth_lint = mkdir -p $(dir $(3)) && \
   echo "FAIL synthesis lint of $(1), log in $(3)"; exit 1; }
 
 # Simulator: compile and run a file list. The simulator takes every core by
-# default; SIM_THREADS caps the threads of one run, for runs side by side.
+# default; SIM_THREADS caps the threads of one run, its build included, for
+# runs side by side.
 # $(call sim_run,NAME,LIST,TOP,SEED,PLUSARGS,OPTIONS)
 SIM_THREADS ?=
 sim_run = mkdir -p $(BUILD)/sim/$(strip $(1)) && \
   echo "sim $(strip $(1)) seed $(strip $(4))" && \
   $(SIM) sim -f $(strip $(2)) --top $(strip $(3)) --seed $(strip $(4)) \
-  $(if $(SIM_THREADS),--threads $(SIM_THREADS)) $(6) $(5) \
+  $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) $(6) $(5) \
   > $(BUILD)/sim/$(strip $(1))/run.log 2>&1 || { tail -n 40 $(BUILD)/sim/$(strip $(1))/run.log; \
   echo "FAIL $(strip $(1)), log in $(BUILD)/sim/$(strip $(1))/run.log"; exit 1; }
 
