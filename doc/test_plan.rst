@@ -278,3 +278,26 @@ take the next command in the cycle a REHASH ahead of it starts its walk,
 which its checker first took for two commands at once. The ``random`` test
 still rings a REHASH only on an idle queue, so the two tests draw different
 orders.
+
+Soak runs
+---------
+
+``make soak`` runs the tests with random traffic on the extra seeds in
+``dv/tests/cases/soak_seeds.txt``, outside ``make ci``. These are ``random``,
+``random_queued_rehash``, ``reset``, the migration tests that run random
+commands and lookup bursts (``rehash_stashfull``, ``rehash_busy_dr6``,
+``loadpoly_rehash_dr5``, ``rehash_reset``, ``seq_order_dr7`` and the two fill
+tests), and in the flow build ``learn_b2b``, ``learn_dr1``, ``learn_full`` and
+``cov_learn_reset``. ``learn_mig`` is left out. Every run goes through the
+same per-test rules as ``make test`` and ``make coverage``, in both builds,
+in Verilator (its model built apart from the coverage one, in
+``build/soak``) and in the simulator. Because ``randomize()`` draws
+differently in the two, one seed gives two different stimuli.
+
+A run passes only if it ends within ``SOAK_TIMEOUT`` seconds and its log
+holds the test's pass line. Runs that fail for a design fault stay in the
+seed list and are named in ``SOAK_KNOWN_FAIL`` of ``dv/tests/soak.mk``,
+which reports them as known failures without failing the target. A shorter
+run picks its tools, tests and seeds, for example::
+
+   make soak NPROC=2 SOAK_TOOLS=sim SOAK_TESTS="random random_queued_rehash" SOAK_SEED_LIMIT=3
