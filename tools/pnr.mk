@@ -30,7 +30,7 @@ PNR_RTL := $(wildcard rtl/*.v rtl/include/*.vh rtl/include/*/*.vh)
 
 .PHONY: pnr $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS))
 .PHONY: $(addprefix pnr-layout-,$(BUILDS)) $(addprefix pnr-check-,$(BUILDS))
-.PHONY: $(addprefix pnr-eqcheck-,$(BUILDS))
+.PHONY: $(addprefix pnr-equiv-,$(BUILDS))
 
 pnr: $(addprefix pnr-,$(BUILDS))
 
@@ -38,7 +38,7 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	@$(MAKE) --no-print-directory pnr-synth-$*
 	@$(MAKE) --no-print-directory pnr-layout-$*
 	@$(MAKE) --no-print-directory pnr-check-$*
-	@$(MAKE) --no-print-directory pnr-eqcheck-$*
+	@$(MAKE) --no-print-directory pnr-equiv-$*
 
 # Synthesis at the layout size, with the inner stages for eqcheck
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%: $(PNR_DIR)/%/syn/$(TOP).v
@@ -96,7 +96,7 @@ pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_yaml_list = [$(subst $(pnr_space),$(pnr_comma) ,$(strip $(foreach item,$(1),'$(item)')))]
 
-$(addprefix pnr-eqcheck-,$(BUILDS)): pnr-eqcheck-%:
+$(addprefix pnr-equiv-,$(BUILDS)): pnr-equiv-%:
 	@test -s $(call pnr_results,$*)/6_final.v || { \
 	  echo "FAIL equivalence of the $* build: no routed netlist"; exit 1; }
 	@command -v $(LEC) > /dev/null || { echo "FAIL equivalence: $(LEC) not found"; exit 1; }
