@@ -137,8 +137,8 @@ were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
 PNR_CORES=2``, run side by side on a machine shared with other jobs, and the
 equivalence check proved each routed netlist against the RTL it was built
 from, the RTL of release 1.0. The only later RTL change adds unused
-localparams to the shared include file, and ``make pnr-eqcheck-flow`` and
-``make pnr-eqcheck-host`` proved both routed netlists equivalent to the
+localparams to the shared include file, and ``make pnr-equiv-flow`` and
+``make pnr-equiv-host`` proved both routed netlists equivalent to the
 changed RTL as well. Slacks are after extraction of the routed wires. Cells
 exclude taps and fillers.
 
