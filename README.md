@@ -16,6 +16,16 @@ The block is hand-written Verilog-2005 and ships in two builds:
 | flow | 320 bits | 64 bits | 2,048 | 32,768 | yes | 13 cycles |
 | host | 128 bits | 32 bits | 4,096 | 65,536 | no | 10 cycles |
 
+## Release 1.0
+
+This is release 1.0. It has every feature of the interface specification
+(`doc/interface.rst`), and its ID register reads 0x44454D10, version 1.0.
+For the release, `make ci`, `make synth`, `make pnr` (with the equivalence
+check of each routed netlist) and `make gls` were run once more from a clean
+clone, and every figure below comes from those runs unless it says
+otherwise. No data corruption or hang is known. What was not met, proved or
+run is in the known issues at the end.
+
 ## Block diagram
 
 ```
@@ -70,9 +80,9 @@ The block is hand-written Verilog-2005 and ships in two builds:
 | `dv/` | Testbench: reference model, scoreboard, stimulus classes, covergroups, environment and tests (`tb/`), bound checkers (`sva/`), the hash generator's own testbench (`hash/`), formal harnesses and jobs (`formal/`), coverage (`coverage/`), gate-level runs (`gls/`), mutation testing (`mutants/`), test inputs (`tests/cases/`) |
 | `doc/` | Interface specification, design notes, design review, test plan, formal proofs, layout |
 | `sw/` | Register header for software |
-| `syn/` | Constraints and the report checker for synthesis |
+| `syn/` | Constraints and notes for synthesis |
 | `pnr/` | Layout configuration, constraints and report checker |
-| `tools/` | Everything that names the EDA tools; see `tools/README.rst` |
+| `tools/` | Everything that names the EDA tools, with the synthesis report checker; see `tools/README.rst` |
 
 ## Building and testing
 
@@ -91,23 +101,25 @@ which runs, in order:
 | `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state |
 | `make coverage` | Every top-level test again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points |
 | `make formal` | The SymbiYosys jobs of `dv/formal` at the formal size (see `doc/formal.rst`) |
-| `make mutants` | The 60 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy of the RTL and run against the test or proof named for it |
+| `make mutants` | The 60 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds |
 
 `.ci/run` installs the Python package it needs (galois) and runs the same
 command. Outside CI: `make synth` (full-size synthesis of both builds at
 450 MHz), `make pnr` (layout of both builds at 256 buckets per way, with the
 equivalence check of each routed netlist), `make gls` (gate-level runs),
-`make formal-long` (the deeper table proofs) and `make mutants-eqy` (the
-equivalence proofs of mutants). Which tool runs each step, and its version,
-is in `tools/README.rst`.
+`make formal-long` (the deeper table proofs and the scenario proofs),
+`make mutants-eqy` (the equivalence proofs of mutants alone; `make mutants`
+also runs them) and `make soak` (the random-traffic tests on the extra seeds
+of `dv/tests/cases/soak_seeds.txt`). Which tool runs each step, and its
+version, is in `tools/README.rst`.
 
-`make ci` was last measured from a clean clone with an empty HOME on this
-team's 8-core machine, while two layouts ran beside it: lint, elab, test and
-coverage took 1,790 s, formal 301 s (three jobs at a time) and mutants
-535 s (four at a time), about 44 minutes in all. That is under the hour that
-CI allows but over the half hour it aims at. The three parts were run
-separately because the first full run stopped at formal, on the table jobs'
-file lists, which were then fixed.
+`.ci/run` took 2,196 s (37 minutes) for the release, from a clean clone with
+an empty HOME on this team's 8-core machine, and passed: 113 tests, 130
+coverage runs, 12 formal jobs and 60 mutant rows. The CI that last landed
+took 2,258 s. Both are under the hour that CI allows but over the half hour
+it aims at. The run was made on the release candidate, and the commits after
+it change only documents, the `make soak` target outside `make ci` and the
+name of the layout's equivalence target.
 
 ## Measured results
 
@@ -117,7 +129,7 @@ figures.
 
 | Target | Required | Flow | Host | Measured by |
 |---|---|---|---|---|
-| Lookups accepted, commands pending (200,000 lookups) | at least 15 in every 16 cycles | 15 (213,333 cycles) | 15 (213,334 cycles) | `make tb-sim-flow-rate-1`, `tb-sim-host-rate-1` |
+| Lookups accepted, commands pending (200,000 lookups) | at least 15 in every 16 cycles | 15 (213,333 cycles) | 15 (213,333 cycles) | `make tb-sim-flow-rate-1`, `tb-sim-host-rate-1` |
 | Lookups accepted, no commands (200,000 lookups) | one per cycle | 200,000 in 200,000 cycles | 200,000 in 200,000 cycles | same |
 | Lookup latency: hits, stash hits, misses, false digest matches | one fixed value, at most 20 | 13 | 10 | `make tb-sim-flow-latency-1`, `tb-sim-host-latency-1` |
 | Active slots filled at the first FULL, seeds 1 and 2 | at least 90% | 96.04%, 96.24% | 95.39%, 95.21% | `make tb-sim-flow-occupancy_dr4-1` and `-2`, host likewise |
@@ -136,46 +148,61 @@ MODIFY and SEARCH running and a lookup offered every cycle, measured by
 
 Full-size synthesis at 450 MHz (2.22 ns) on ASAP7 at the slow corner, all
 memories mapped to `fakeram7_2048x39` macros, measured by `make synth-flow`
-and `make synth-host`:
+and `make synth-host` on the release RTL (148 s and 42 s):
 
 | Unit | Flow cells | Host cells |
 |---|---|---|
-| `dem_hash` | 184,499 | 100,933 |
-| `dem_bkt` | 2,420 (10 macros) | 2,835 (20 macros) |
-| `dem_key` | 63,875 (220 macros) | 29,229 (200 macros) |
-| `dem_upd` | 23,734 | 15,393 |
-| `dem_cmd` | 20,758 | 14,245 |
-| `dem_mig` | 250 | 245 |
-| `dem_lrn` | 54,833 | |
-| top level | 9,642 | 2,893 |
-| Total | 360,011 | 165,773 |
-| Worst setup slack, timing report | +378.1 ps | +511.6 ps |
-| Worst setup slack, with estimated wires and clock tree (required: 200 ps) | +199.0 ps | +263.7 ps |
+| `dem_hash` | 184,555 | 100,942 |
+| `dem_bkt` | 2,418 (10 macros) | 2,841 (20 macros) |
+| `dem_key` | 63,896 (220 macros) | 29,223 (200 macros) |
+| `dem_upd` | 23,741 | 15,392 |
+| `dem_cmd` | 20,736 | 14,249 |
+| `dem_mig` | 248 | 244 |
+| `dem_lrn` | 54,891 | |
+| top level | 9,642 | 2,894 |
+| Total | 360,127 | 165,785 |
+| Worst setup slack, timing report | +378.9 ps | +565.7 ps |
+| Worst setup slack, with estimated wires and clock tree (required: 200 ps) | +245.5 ps | +275.7 ps |
 
 The slack with estimated wires comes from the synthesis tool's own layout
-estimate, and it moved by 50 to 90 ps between runs of the same RTL.
+estimate, and it moves by 50 to 90 ps between runs of the same RTL (see the
+known issues).
 
 Layout at 256 buckets per way, 450 MHz, ASAP7, each build taken whole,
-measured by `make pnr-flow` (3 cores) and `make pnr-host` (2 cores); see
-`doc/layout.rst`:
+measured by `make pnr-flow` (3 cores) and `make pnr-host` (2 cores), run side
+by side on the release RTL; see `doc/layout.rst`:
 
 | Figure | Flow | Host |
 |---|---|---|
-| Setup WNS, WC / BC | +200.5 / +897.5 ps | +373.6 / +879.5 ps |
+| Setup WNS, WC / BC | +261.0 / +870.6 ps | +572.3 / +1,067.2 ps |
 | Setup TNS, WC / BC | 0 / 0 | 0 / 0 |
-| Hold WNS, WC / BC | +45.1 / +18.7 ps | +27.9 / +15.8 ps |
+| Hold WNS, WC / BC | +45.5 / +15.6 ps | +30.7 / +16.9 ps |
 | Hold TNS, WC / BC | 0 / 0 | 0 / 0 |
 | Router DRC violations | 0 | 0 |
-| Nets routed | 422,527 of 422,527 | 179,096 of 179,096 |
-| Standard cells, macros | 414,080, 135 | 175,319, 55 |
-| Design area, utilization | 144,085 um2, 41.6% | 64,494 um2, 41.2% |
-| Power at 450 MHz, WC / BC | 223.0 / 249.0 mW | 96.2 / 110.0 mW |
-| Layout run time | 15.8 min | 8.9 min |
-| Routed netlist equivalent to the RTL | yes | yes |
+| Nets routed | 423,043 of 423,043 | 177,949 of 177,949 |
+| Standard cells, macros | 414,596, 135 | 174,172, 55 |
+| Design area, utilization | 144,387 um2, 41.7% | 64,517 um2, 41.3% |
+| Power at 450 MHz, WC / BC | 224.0 / 251.0 mW | 96.4 / 110.0 mW |
+| Layout run time | 32.3 min | 19.5 min |
+| Routed netlist equivalent to the RTL | yes (109 s) | yes (136 s) |
+
+The equivalence check was repeated on the final RTL, whose only change
+since the layout run adds unused localparams to the shared include file:
+both routed netlists are equivalent to it (`make pnr-equiv-flow`, 160 s,
+and `make pnr-equiv-host`, 73 s).
 
 `make gls` ran the `smoke` test on each build's synthesized netlist at the
-layout size from an unknown start state: it passed, and every control
-output was known in every cycle after reset.
+layout size from an unknown start state, on the final RTL: it passed in both
+builds, and every control output was known in every cycle after reset (2,660
+cycles checked in the flow build, 2,156 in the host build).
+
+`make soak`, run in parts on at most two cores, ran the random-traffic
+tests (`random`, `random_queued_rehash`, the REHASH, LOADPOLY, reset and
+learning tests) on the seeds of `dv/tests/cases/soak_seeds.txt`: 214 runs in
+Verilator and 152 in the simulator, all passed with no time-out. The
+simulator part left out seeds 21 to 30 of the random tests, some learning
+seeds, `seq_order_dr7` and the fill tests, and `make soak` has not been run
+whole in one command.
 
 Line and branch coverage of the RTL, merged over every top-level test in
 both builds, measured by `make coverage` (the testbench, checkers and
@@ -196,69 +223,82 @@ macro models are not counted; exclusions in `dv/coverage/exclusions.tsv`):
 
 Four source lines are excluded, each with its reason. Every bin listed in
 the test plan (`doc/test_plan.rst`) was hit: 84 bins over the nine cover
-points. The 130 instrumented runs took 961 s with 8 jobs.
+points. The 130 instrumented runs took 664 s with 8 jobs in the release run of
+`make ci`.
 
 Formal proofs at the formal size (two active ways and the spare, 8-bit keys,
 4 buckets, 4 stash entries), measured by `make formal` and
 `make formal-long`, with their harnesses and assumptions in
-`doc/formal.rst`:
+`doc/formal.rst`. The run times of the `make formal` jobs are from the
+release run of `make ci` (two jobs at a time), and those of the
+`make formal-long` jobs from their own runs on a shared machine:
 
 | Job | Properties | Kind | Run time |
 |---|---|---|---|
-| `upd_sched` | lookup ready low at most one cycle in 16, only with work pending | unbounded, k-induction | 3 s |
-| `top_ready` | the same at the top's `lkp_ready` port | unbounded, k-induction | 28 s |
-| `fifo` | a queue loses, repeats and changes nothing | unbounded, k-induction | 32 s |
-| `cmd_queues` | command and completion queues, each answer queued once under its tag | unbounded, abc pdr | 18 s |
-| `lrn_queues` | learn unit's event reservation, allocation order, one insert in flight | unbounded, k-induction | 20 s |
-| `cmd_axil` | AXI4-Lite responses held until taken, one per request | unbounded, k-induction | 4 s |
-| `table_buckets` | digests unique per bucket, occupancy equals valid slots | bounded, depth 56 | 306 s |
-| `table_keys` | no key held twice, so no mid-move copy | bounded, depth 52 | 252 s |
-| `table_lookup` | at most one hit, exactly one for a present key | bounded, depth 60 | 219 s |
-| `table_reach` | cover: a present key's lookup hits | cover, depth 60 | 226 s |
+| `upd_sched` | lookup ready low at most one cycle in 16, only with work pending | unbounded, k-induction | 2 s |
+| `top_ready` | the same at the top's `lkp_ready` port | unbounded, k-induction | 16 s |
+| `fifo` | a queue loses, repeats and changes nothing | unbounded, k-induction | 17 s |
+| `cmd_queues` | command and completion queues, each answer queued once under its tag | unbounded, abc pdr | 11 s |
+| `lrn_queues` | learn unit's event reservation, allocation order, one insert in flight | unbounded, k-induction | 11 s |
+| `cmd_axil` | AXI4-Lite responses held until taken, one per request | unbounded, k-induction | 2 s |
+| `table_buckets` | digests unique per bucket, occupancy equals valid slots | bounded, depth 56 | 162 s |
+| `table_keys` | no key held twice across the ways and the stash | bounded, depth 52 | 98 s |
+| `table_lookup` | at most one hit, exactly one for a present key | bounded, depth 60 | 109 s |
+| `table_reach` | cover: a present key's lookup hits | cover, depth 60 | 151 s |
+| `upd_progress` | an update engine operation ends within `DEM_OP_CYCLES_MAX` busy cycles (88 at this size, 124 flow, 121 host) | unbounded, k-induction, and covers | 66 s |
+| `walk_progress` | a running walk moves an entry or ends within `DEM_WALK_CYCLES_MAX` cycles (1,080 at this size, 774,144 flow) | unbounded, k-induction on the lemmas `upd_progress` proves, and covers | 139 s |
 | `table_buckets_long`, `table_keys_long` | as above | bounded, depth 80 (`make formal-long`) | 1,088 s, 1,432 s |
+| `table_place` | digests unique, occupancy, one copy of every key, across a relocation (cycle 125); scenario: INSERTs only | bounded, depth 140 (`make formal-long`) | 2,508 s |
+| `table_move`, `table_move_lookup` | the same, and at most one hit and exactly one for a present key, across a move (cycle 93); scenario: one INSERT, then REHASH | bounded, depths 142 and 140 (`make formal-long`) | 2,480 s, 2,490 s |
+| `table_swap`, `table_swap_lookup` | every table property across a REHASH role swap (cycle 113) with a present key looked up across it; scenario: REHASH, then one INSERT | bounded, depths 115 and 125 (`make formal-long`) | 1,865 s, 1,139 s |
+| `table_place_reach`, `table_move_reach`, `table_swap_reach` | cover: relocation, stash entry (cycle 141), move, swap after a move (161) with the moved key looked up across it (163), swap (113) | cover (`make formal-long`) | 207 s, 669 s, 115 s |
 
-Mutation testing (`make mutants`, 60 rows in two draws): 55 of the 60 faults are killed, three of
-them by formal jobs (m35 by `cmd_axil`, m50 and m60 by `fifo`) and the rest
-by their tests. Of the five survivors, m17 and m58 are proved equivalent by
-`make mutants-eqy`, m43 and m57 are waived with their reasons in
-`dv/mutants/waivers.tsv`, and m53 is open (see the known issues). Every unit
-has all its rows killed except `dem_bkt` (4 of 5), `dem_key` (6 of 7), the
-top level (3 of 4) and `dem_upd` (11 of 13).
+Mutation testing (`make mutants`, 60 rows in two draws): 55 of the 60 faults
+are killed, three of them by formal jobs (m35 by `cmd_axil`, m50 and m60 by
+`fifo`) and the rest by their tests. Of the five survivors, m17, m53 and m58
+are proved equivalent by eqy, and m43 and m57 are waived with their reasons
+in `dv/mutants/waivers.tsv`. `make mutants` runs a survivor's proof once its
+test passes and counts the row only if the proof passes in both builds
+(m17 207 s and 180 s for flow and host, m53 127 s and 60 s, m58 5 s and 5 s,
+measured by `make mutants MUTANT_IDS=m17,m53,m58 MUTANT_EQY_JOBS=2`). Every
+unit has all its rows killed or proved equivalent except `dem_bkt` (m43) and
+the top level (m57), each with one waived row.
 
 ## Known issues
 
-- The flow build's worst setup slack with estimated wires at full size is
-  +199.0 ps (`make synth-flow`), 1 ps short of the 200 ps margin, on hash
-  chunk stage 0. Two attempts were made at this figure (a registered scan
-  key select and a command queue slice, then a pipelined register read), and
-  the estimate moves by 50 to 90 ps between runs of the same RTL. The
-  timing report of the same run gives +378.1 ps, and the routed flow build
-  has +200.5 ps at WC.
+- The flow build's slack with estimated wires is not a secure margin. The
+  release run of `make synth-flow` gives +245.5 ps against the 200 ps
+  required, but an earlier run of nearly the same RTL gave +199.0 ps on hash
+  chunk stage 0, and the estimate moves by 50 to 90 ps between runs of the
+  same RTL. Two attempts were made at that path (a registered scan key select
+  and a command queue slice, then a pipelined register read). The timing
+  report gives +378.9 ps, and the routed flow build has +261.0 ps at WC.
 - The table invariants (unique digests, occupancy, one copy of every key, at
   most one hit and exactly one for a present key) are proved only by bounded
-  model checking from reset: depth 52 to 60 in `make formal`, which reaches
-  one table write, and depth 80 in `make formal-long`, which reaches two.
-  Relocation, the stash, migration moves and the REHASH role swap (DR2) are
-  checked by the bound checker `dem_table_sva` in every simulation, not by a
-  proof. The progress bounds of the update engine and of a running walk are
-  checked in simulation only, because no proof of them closed.
+  model checking from reset. With any command sequence the proofs reach two
+  table writes (depth 52 to 60 in `make formal`, 80 in `make formal-long`).
+  Relocation, a move and the REHASH role swap are proved only in fixed
+  command scenarios in `make formal-long` (see `doc/formal.rst`), and a lone
+  key's move goes to the other active way. A stash entry and the swap right
+  after a move (DR2) are reached by cover jobs but lie past every proof's
+  depth. They, moves into the spare, paused or resumed walks and commands
+  between moves are checked by `dem_table_sva` in simulation only.
+- The depths of the scenario jobs are the last step each passed in a deeper
+  run that was stopped, and `make formal-long` was not run as a whole for
+  the release.
+- The progress bounds are proved only at the formal size, on the update and
+  migration engines with their neighbours free (`upd_progress`,
+  `walk_progress`). At full size the bound checker checks them in every
+  simulation.
 - The table proofs replace the hash generator and the command unit with
-  formal stand-ins (a fixed but free hash over a set of six keys, and free
+  formal stand-ins (a fixed but free hash over a small set of keys, and free
   commands at the update engine's port). `lrn_queues` proves the learn unit
   on its own, because the formal size has no learn unit, and the update
   engine's answers that `cmd_queues` and `lrn_queues` assume are checked in
   simulation only.
-- Mutant m53, a key bank address default in the update engine's vacate step
-  that no write uses, has no killing test, proof or waiver. An equivalence
-  proof would need the update engine and key resolution together. It is
-  listed in `dv/mutants/open.tsv`, so `make mutants` reports it without
-  failing. m58 is proved equivalent only at the formal size. The test column
+- Mutant m58 is proved equivalent only at the formal size. The test column
   of rows m32 and m36 was changed after their first run to name the tests
   that kill them.
-- `learn_mig` on seed 2 fails in Verilator in the flow build: that random
-  stream commits no learn insert just after a walk start, which the test
-  requires. It is listed in `COV_KNOWN_FAIL` and does not fail
-  `make coverage`. The simulator runs `learn_mig` on seed 1 only.
 - The equivalence checker runs with its control rule off, because with it on
   it gives no answer on the reset synchronizer's output register. Glitches
   on the reset net are therefore not checked.
@@ -267,7 +307,5 @@ top level (3 of 4) and `dem_upd` (11 of 13).
   full-size memories are synthesized but never placed.
 - The `random` test rings a REHASH only on an idle command queue.
   `random_queued_rehash` rings it behind queued commands.
-- The equivalence proofs of mutants m17 and m58 take several minutes per
-  build and run outside `make ci`, by `make mutants-eqy`.
-- `make ci` takes about 44 minutes on this machine, over the half hour it
-  aims at.
+- `make ci` takes about 37 minutes on this machine, over the half hour it
+  aims at, though under the hour that CI allows.
