@@ -101,8 +101,9 @@ learn unit, so there the learning tests only check that nothing is learned.
      - The start and each resume of a walk take a sequence number, which
        the REHASH completion reports in CPL_WALK_SEQ, and the model applies
        the start at that number.
-     - ``learn_mig`` on seed 1 (seed 2 does not reach the case in
-       Verilator, a known issue in the README)
+     - ``learn_mig``, which walks again until a learn insert has landed
+       on each side of a walk start (seed 1 in ``make test``, seeds 1 and 2
+       in ``make coverage``)
    * - DR10
      - High
      - Profile 5 holds 0x11111111_22222222 and the event queue is full, so
