@@ -13,7 +13,6 @@ gls: $(addprefix gls-,$(BUILDS))
 $(addprefix gls-,$(BUILDS)): gls-%: $(PNR_DIR)/%/syn/$(TOP).v
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gls-$*: FLOW_HOME is not set"; exit 1; }
 	@$(call sim_run,gls_$*,dv/gls/gls_$*.f,$(TB_TOP),$(GLS_SEED),+TEST=$(GLS_TEST) +SEED=$(GLS_SEED),$(SIM_NETLIST_OPTIONS) $(PNR_DIR)/$*/syn/$(TOP).v $(MACRO_MODELS) $(GLS_CELL_MODELS))
-	@grep -q '^TEST $(GLS_TEST) PASSED$$' $(BUILD)/sim/gls_$*/run.log || { \
-	  echo "FAIL gls-$*: no pass line in $(BUILD)/sim/gls_$*/run.log"; exit 1; }
+	@$(call tb_passed,$*-$(GLS_TEST)-$(GLS_SEED),gls_$*)
 	@grep -h "^gls: control outputs checked" $(BUILD)/sim/gls_$*/run.log || { \
 	  echo "FAIL gls-$*: no X check of the control outputs in $(BUILD)/sim/gls_$*/run.log"; exit 1; }

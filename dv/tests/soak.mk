@@ -44,25 +44,19 @@ soak-build:
 	@if [ -n "$(filter vlt,$(SOAK_TOOLS))" ]; then \
 	  for build in $(TB_BUILDS); do $(SOAK_MAKE) tb-cov-build-$$build || exit 1; done; fi
 
-# One run: it passes only if the rule passes within the time limit and the
-# log holds the test's pass line
+# One run: it passes only if the per-test rule passes within the time limit.
+# That rule already fails a run whose log has no pass line.
 $(addprefix soak-vlt-,$(SOAK_RUNS)): soak-vlt-%:
-	@rm -f $(SOAK_DIR)/vlt/$(call tb_build,$*)/$(call tb_test,$*)-$(call tb_seed,$*).log
 	@status=0; timeout $(SOAK_TIMEOUT) $(SOAK_MAKE) tb-cov-$* || status=$$?; \
-	log=$(SOAK_DIR)/vlt/$(call tb_build,$*)/$(call tb_test,$*)-$(call tb_seed,$*).log; \
 	if [ $$status -eq 124 ]; then echo "FAIL soak-vlt-$*: timed out after $(SOAK_TIMEOUT) s"; \
 	elif [ $$status -ne 0 ]; then echo "FAIL soak-vlt-$*: exit status $$status"; \
-	elif ! grep -q '^TEST .* PASSED$$' $$log; then echo "FAIL soak-vlt-$*: no pass line in $$log"; \
 	else exit 0; fi; \
 	$(call soak_known,soak-vlt-$*)
 
 $(addprefix soak-sim-,$(SOAK_RUNS)): soak-sim-%:
-	@rm -f $(BUILD)/sim/tb_$*/run.log
 	@status=0; timeout $(SOAK_TIMEOUT) $(SOAK_MAKE) tb-sim-$* || status=$$?; \
-	log=$(BUILD)/sim/tb_$*/run.log; \
 	if [ $$status -eq 124 ]; then echo "FAIL soak-sim-$*: timed out after $(SOAK_TIMEOUT) s"; \
 	elif [ $$status -ne 0 ]; then echo "FAIL soak-sim-$*: exit status $$status"; \
-	elif ! grep -q '^TEST .* PASSED$$' $$log; then echo "FAIL soak-sim-$*: no pass line in $$log"; \
 	else exit 0; fi; \
 	$(call soak_known,soak-sim-$*)
 
