@@ -36,8 +36,7 @@ module dem_cmd_axil (
     cmd_aw_take,
     cmd_aw_word
 );
-  `include "dem_build.vh"
-  `include "dem_defs.vh"
+  `include "dem_axil.vh"
 
   localparam integer WORD_BITS = DEM_AXI_WORD_BITS;
   localparam integer STRB_BITS = DEM_AXI_STRB_BITS;

@@ -108,14 +108,7 @@ localparam integer DEM_LEARN_CAM_ENTRIES = 16;
 localparam integer DEM_PROFILES = 16;
 
 // Register interface
-localparam integer DEM_AXI_ADDR_BITS = 12;
-localparam integer DEM_AXI_DATA_BITS = 32;
-localparam integer DEM_AXI_LANE_BITS = 8;
-localparam integer DEM_AXI_STRB_BITS = DEM_AXI_DATA_BITS / DEM_AXI_LANE_BITS;
-localparam integer DEM_AXI_OFFSET_BITS = $clog2(DEM_AXI_STRB_BITS);
-localparam integer DEM_AXI_WORD_BITS = DEM_AXI_ADDR_BITS - DEM_AXI_OFFSET_BITS;
-localparam integer DEM_AXI_PROT_BITS = 3;
-localparam integer DEM_AXI_RESP_BITS = 2;
+`include "dem_axil.vh"
 localparam integer DEM_KEY_WORDS = (DEM_KEY_BITS + 31) / 32;
 localparam integer DEM_ACTION_WORDS = (DEM_ACTION_BITS + 31) / 32;
 localparam [23:0] DEM_ID_BLOCK = 24'h44_454d;

@@ -1,0 +1,10 @@
+// AXI4-Lite slave widths, shared by both blocks
+
+localparam integer DEM_AXI_ADDR_BITS = 12;
+localparam integer DEM_AXI_DATA_BITS = 32;
+localparam integer DEM_AXI_LANE_BITS = 8;
+localparam integer DEM_AXI_STRB_BITS = DEM_AXI_DATA_BITS / DEM_AXI_LANE_BITS;
+localparam integer DEM_AXI_OFFSET_BITS = $clog2(DEM_AXI_STRB_BITS);
+localparam integer DEM_AXI_WORD_BITS = DEM_AXI_ADDR_BITS - DEM_AXI_OFFSET_BITS;
+localparam integer DEM_AXI_PROT_BITS = 3;
+localparam integer DEM_AXI_RESP_BITS = 2;
