@@ -29,8 +29,7 @@ module dem_cmd_axil_sva (
     cmd_ar_take,
     cmd_ar_word
 );
-  `include "dem_build.vh"
-  `include "dem_defs.vh"
+  `include "dem_axil.vh"
 
   localparam integer WORD_BITS = DEM_AXI_ADDR_BITS - 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
