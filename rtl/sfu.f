@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/dem_reset_sync.v
+rtl/dem_ram_macro.v
+rtl/dem_ram_sp.v
+rtl/dem_ram_tp.v
+rtl/dem_fifo.v
+rtl/dem_cmd_axil.v
+rtl/dem_sfu_ctr.v
+rtl/dem_sfu_mtr.v
+rtl/dem_sfu_cmd.v
+rtl/dem_sfu_top.v
