@@ -2,6 +2,7 @@
 rtl/dem_reset_sync.v
 rtl/dem_ram_macro.v
 rtl/dem_ram_sp.v
+rtl/dem_ram_tp_macro.v
 rtl/dem_ram_tp.v
 rtl/dem_fifo.v
 rtl/dem_cmd_axil.v
