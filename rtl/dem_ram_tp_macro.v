@@ -125,12 +125,12 @@ module dem_ram_tp_macro #(
 
   assign ram_read_held = ram_write_pending && (ram_rd_addr == ram_write_addr);
 
+  // The held word is taken at every read, so that the address compare
+  // drives one flop and not the enable of a whole word.
   always @(posedge clk) begin
     if (ram_rd_en) begin
-      ram_bypass_hot <= ram_read_held;
-      if (ram_read_held) begin
-        ram_bypass_word <= ram_write_word;
-      end
+      ram_bypass_hot  <= ram_read_held;
+      ram_bypass_word <= ram_write_word;
     end
   end
 
