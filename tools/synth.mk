@@ -1,4 +1,5 @@
-# Synthesis of each build at full size with gatesyn: make synth, synth-flow, synth-host
+# Synthesis at full size with gatesyn: make synth runs synth-flow and synth-host,
+# one for each build, and synth-sfu for the stateful stage
 
 SYN_DIR ?= $(BUILD)/syn
 SYN_THREADS ?= 8
@@ -26,22 +27,33 @@ SYN_UNITS_flow = $(SYN_UNITS) \
   $(shell grep -Eqs '^\s*dem_lrn\b' rtl/$(TOP).v && echo dem_lrn)
 SYN_UNITS_host = $(SYN_UNITS)
 
-.PHONY: synth $(addprefix synth-,$(BUILDS))
+# The stateful stage adds the 1R1W register file macros of its two-port RAM,
+# and keeps its units
+SYN_SFU_MACROS := $(SYN_MACROS) fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+SYN_SFU_UNITS := dem_sfu_ctr dem_sfu_mtr dem_sfu_cmd
 
-synth: $(addprefix synth-,$(BUILDS))
+# One run, then the report check, which fails on a missing report or section
+# $(call synth_run,NAME,TOP,LIST,UNITS,MACROS)
+synth_run = test -n "$(FLOW_HOME)" || { echo "FAIL synthesis: FLOW_HOME is not set"; exit 1; }; \
+  mkdir -p $(SYN_DIR)/$(1) && \
+  echo "synthesis of $(2), $(1) build, log in $(SYN_DIR)/$(1)/synth.log" && \
+  start=$$(date +%s) && \
+  { $(SYNTH) tools/synth.tcl top $(2) list $(3) sdc $(SYN_SDC) out $(SYN_DIR)/$(1) \
+  threads $(SYN_THREADS) reset rst_n \
+  $(addprefix keep ,$(4)) \
+  $(addprefix lib ,$(SYN_STD_LIBS) $(foreach macro,$(5),$(SYN_LIB_DIR)/$(macro).lib)) \
+  $(foreach pattern,$(SYN_DONT_USE),dont_use '$(pattern)') \
+  > $(SYN_DIR)/$(1)/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/$(1)/synth.log; \
+  echo "FAIL synthesis of the $(1) build, log in $(SYN_DIR)/$(1)/synth.log"; exit 1; }; } && \
+  echo "synthesis took $$(( $$(date +%s) - start )) s" && \
+  python3 $(SYN_CHECK) --reports $(SYN_DIR)/$(1) --top $(2) --macros $(5) --units $(4)
+
+.PHONY: synth $(addprefix synth-,$(BUILDS)) synth-sfu
+
+synth: $(addprefix synth-,$(BUILDS)) synth-sfu
 
 $(addprefix synth-,$(BUILDS)): synth-%:
-	@test -n "$(FLOW_HOME)" || { echo "FAIL synthesis: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYN_DIR)/$*
-	@echo "synthesis of $(TOP), $* build, log in $(SYN_DIR)/$*/synth.log"
-	@start=$$(date +%s); \
-	$(SYNTH) tools/synth.tcl top $(TOP) list rtl/$*.f sdc $(SYN_SDC) out $(SYN_DIR)/$* \
-	  threads $(SYN_THREADS) reset rst_n \
-	  $(addprefix keep ,$(SYN_UNITS_$*)) \
-	  $(addprefix lib ,$(SYN_STD_LIBS) $(SYN_MACRO_LIBS)) \
-	  $(foreach pattern,$(SYN_DONT_USE),dont_use '$(pattern)') \
-	  > $(SYN_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(SYN_DIR)/$*/synth.log; \
-	  echo "FAIL synthesis of the $* build, log in $(SYN_DIR)/$*/synth.log"; exit 1; }; \
-	echo "synthesis took $$(( $$(date +%s) - start )) s"
-	@python3 $(SYN_CHECK) --reports $(SYN_DIR)/$* --top $(TOP) --macros $(SYN_MACROS) \
-	  --units $(SYN_UNITS_$*)
+	@$(call synth_run,$*,$(TOP),rtl/$*.f,$(SYN_UNITS_$*),$(SYN_MACROS))
+
+synth-sfu:
+	@$(call synth_run,sfu,$(SFU_TOP),$(SFU_LIST),$(SYN_SFU_UNITS),$(SYN_SFU_MACROS))
