@@ -8,5 +8,7 @@ rtl/dem_fifo.v
 rtl/dem_cmd_axil.v
 rtl/dem_sfu_ctr.v
 rtl/dem_sfu_mtr.v
+rtl/dem_sfu_cmd_count.v
+rtl/dem_sfu_cmd_regs.v
 rtl/dem_sfu_cmd.v
 rtl/dem_sfu_top.v

@@ -1,0 +1,50 @@
+// Global 64-bit count in two halves, with a holding register for the high half.
+// The high half steps on a flag that says the low half is all ones, and the
+// flag is kept a cycle ahead, so neither half waits on the other's carry and
+// the two always read as one consistent count.
+module dem_sfu_cmd_count (
+    clk,
+    rst_n,
+    count_inc,
+    count_latch,
+    count_low,
+    count_held
+);
+  `include "dem_sfu_defs.vh"
+
+  localparam integer HALF_BITS = SFU_GLOBAL_CNT_BITS / 2;
+  localparam [HALF_BITS-1:0] HALF_ONE = {{(HALF_BITS - 1) {1'b0}}, 1'b1};
+  localparam [HALF_BITS-1:0] LOW_BEFORE_FULL = {{(HALF_BITS - 1) {1'b1}}, 1'b0};
+
+  input wire clk;
+  input wire rst_n;
+  input wire count_inc;
+  // latch the high half, in the cycle the low half is read
+  input wire count_latch;
+  output reg [HALF_BITS-1:0] count_low;
+  output reg [HALF_BITS-1:0] count_held;
+
+  reg [HALF_BITS-1:0] count_high;
+  reg count_low_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_low      <= {HALF_BITS{1'b0}};
+      count_high     <= {HALF_BITS{1'b0}};
+      count_low_full <= 1'b0;
+      count_held     <= {HALF_BITS{1'b0}};
+    end else begin
+      if (count_inc) begin
+        count_low      <= count_low + HALF_ONE;
+        count_low_full <= (count_low == LOW_BEFORE_FULL);
+        if (count_low_full) begin
+          count_high <= count_high + HALF_ONE;
+        end
+      end
+      if (count_latch) begin
+        count_held <= count_high;
+      end
+    end
+  end
+
+endmodule
