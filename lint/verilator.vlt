@@ -19,3 +19,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/dem_top.v" -match "*'mig_bucket'"
 // The top's bound checker samples the internal reset to check that the ports
 // are quiet while it is asserted.
 lint_off -rule SYNCASYNCNET -file "*rtl/dem_reset_sync.v" -match "*'dem_top.u_reset_sync.sync_second'"
+
+// The stateful stage's include file is shared in the same way by its units.
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SFU_*'"
+
+// The stage's top gates the idle input cycle flag with the internal reset, so
+// the command unit sees no idle cycle while the stage is in reset, and its
+// bound checker samples the same reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/dem_reset_sync.v" -match "*'dem_sfu_top.u_reset_sync.sync_second'"
