@@ -147,7 +147,10 @@ Unit ports
 
 Inputs with the suffix ``_a`` come from the top's input registers and are
 the slot in its accept cycle. Outputs with ``_w`` belong to the slot in its
-write cycle and come from flops.
+write cycle and come from flops. Widths are given at full size. Each is a
+localparam of ``dem_sfu_defs.vh`` (CI and MI are the index widths, T the
+timestamp width), so the counters, for example, are 6 and 8 bits wide at the
+formal size.
 
 ``dem_sfu_ctr``:
 

@@ -777,3 +777,26 @@ slots.
      - The error bit stays set
    * - A read of CNT\_\ *x*\ _LO in the cycle the count changes
      - LO and the latched HI are those of the count before the change
+
+Integration with the exact-match unit
+-------------------------------------
+
+The stage takes the exact-match unit's result port as its packet input,
+cycle for cycle, so ``res_valid`` drives ``sfu_in_valid`` and ``res_tag``
+drives ``sfu_in_tag``. Which action bits carry the indices is the
+integrator's choice. In our example, in either build, the action's bits
+[14:0] are the counter index, bit 15 the counter enable, bits [30:16] the
+meter index and bit 31 the meter enable. A miss returns an action of 0, so
+it is neither counted nor metered and keeps its pre-color. The packet length
+and pre-color come from the parser. The exact-match latency is fixed, so the
+parser's length and color are simply delayed by that many cycles (13 in the
+flow build, 10 in the host build) to line up with the result.
+
+The pipeline head honors a slot request by holding ``lkp_valid`` low for one
+cycle at the exact-match unit's lookup port, so the parser must be able to
+hold one key back. That cycle leaves the exact-match unit as a result cycle
+with ``res_valid`` low, which is an idle input cycle for the stage. With the
+request registered at the head, the round trip in the flow build is 14
+cycles. The cycles in which the exact-match unit lowers ``lkp_ready`` for
+its own updates reach the stage as idle cycles too and serve it without a
+request.
