@@ -298,6 +298,9 @@ module dem_sfu_top_sva (
     end
   end
 
+  // The disable condition takes the current reset, which has already risen
+  // when the edge that releases it is checked, so a property that could fail
+  // on the values sampled at that edge takes the sampled reset as well.
   assign checks_off = !rst_n || !reset_seen;
 
   // Reference stamp and end of init
@@ -406,7 +409,7 @@ module dem_sfu_top_sva (
 
   // Offers and injection
   a_idle_cycle :
-  assert property (@(posedge clk) disable iff (checks_off) cmd_in_idle == !sfu_in_valid)
+  assert property (@(posedge clk) disable iff (checks_off) rst_n |-> cmd_in_idle == !sfu_in_valid)
   else $error("idle input cycle flag wrong");
 
   a_offer_after_init :
@@ -517,7 +520,7 @@ module dem_sfu_top_sva (
 
   a_slot_req_gap :
   assert property (@(posedge clk) disable iff (checks_off)
-      sfu_slot_req || !sfu_in_valid |=> !sfu_slot_req [* QUIET_MAX])
+      rst_n && (sfu_slot_req || !sfu_in_valid) |=> !sfu_slot_req [* QUIET_MAX])
   else $error("slot request within %0d cycles of a request or idle cycle", QUIET_MAX);
 
   a_slot_req_due :
