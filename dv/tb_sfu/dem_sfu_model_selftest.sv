@@ -443,6 +443,368 @@ module dem_sfu_model_selftest;
     expect_value("init red count", model.global_counts().red, 0);
   endtask
 
+  // Scoreboard driven as the monitors would, with every result and completion
+  // given as worked by hand
+
+  dem_sfu_scoreboard sb;
+  longint stamp_next;
+  sfu_result_t outputs[$];
+  longint output_due[$];
+  int packets_fed;
+
+  function automatic void sb_start(bit quiet);
+    sb = new();
+    sb.quiet = quiet;
+    sb.reset_released();
+    stamp_next = 0;
+    outputs.delete();
+    output_due.delete();
+    packets_fed = 0;
+  endfunction
+
+  // One accept edge, and the result due at it
+  function automatic void sb_cycle(bit valid, sfu_pkt_t p, sfu_result_t want);
+    sb.input_cycle(32'(stamp_next), valid, p);
+    if (valid) begin
+      outputs.push_back(want);
+      output_due.push_back(stamp_next + SFU_LATENCY);
+      packets_fed++;
+    end
+    while (output_due.size() != 0 && output_due[0] <= stamp_next) begin
+      sb.output_seen(outputs.pop_front());
+      void'(output_due.pop_front());
+    end
+    stamp_next++;
+  endfunction
+
+  function automatic void sb_idle(int cycles);
+    sfu_pkt_t blank;
+    sfu_result_t none;
+    blank = '{default: '0};
+    none = '{default: '0};
+    repeat (cycles) sb_cycle(0, blank, none);
+  endfunction
+
+  // Counter-only packet, its result the pre-color and counted
+  function automatic void sb_count(int index, int length, bit [1:0] color);
+    sfu_pkt_t p;
+    p = packet(32'(stamp_next), 1, index, 0, 0, length, color);
+    sb_cycle(1, p, result(color, p.tag, 1, 0));
+  endfunction
+
+  function automatic void sb_flush();
+    sb_idle(SFU_LATENCY + 1);
+  endfunction
+
+  // Completion as software would read it
+  function automatic sfu_cpl_t cpl(sfu_desc_t d, bit [3:0] status, longint stamp);
+    sfu_cpl_t c;
+    c = '{default: '0};
+    c.tag = d.tag;
+    c.opcode = d.opcode;
+    c.status = status;
+    c.stamp = 32'(stamp);
+    return c;
+  endfunction
+
+  function automatic sfu_cpl_t ctr_cpl(sfu_desc_t d, longint stamp, longint unsigned packets,
+                                       longint unsigned bytes);
+    sfu_cpl_t c;
+    c = cpl(d, SFU_STATUS_OK, stamp);
+    c.packets = packets;
+    c.bytes = bytes;
+    return c;
+  endfunction
+
+  task automatic scoreboard_stream();
+    sfu_desc_t a;
+    sfu_desc_t b;
+    sfu_desc_t c;
+    sfu_desc_t d;
+    sfu_desc_t e;
+    sfu_desc_t f;
+    sfu_desc_t x;
+    sfu_cpl_t read_e;
+    sfu_pkt_t p;
+    sfu_counts_t counts;
+    sfu_result_t none;
+    int init_packets;
+    none = '{default: '0};
+
+    sb_start(0);
+    a = ctr_read(5, 0);
+    x = desc(4'd7, 5);
+    b = mtr_set(6, 0, 0, 0, 100, 1, 0, 1);
+    c = ctr_read(5, 1);
+    d = ctr_read(5, 0);
+    e = desc(SFU_OP_MTR_READ, 6);
+    f = ctr_read(7, 0);
+
+    // Init-time packets, every fourth cycle idle, and two doorbells meanwhile
+    init_packets = 0;
+    for (int s = 0; s < I; s++) begin
+      if (s % 4 == 2) begin
+        sb_idle(1);
+      end else begin
+        p = packet(s, 1, 5, 1, 5, 64, 2'(s % 4));
+        sb_cycle(1, p, result(2'(s % 4), p.tag, 0, 0));
+        init_packets++;
+      end
+      if (s == 10) sb.doorbell(a, 10);
+      if (s == 20) sb.doorbell(x, 20);
+    end
+
+    // REFRESH of meter 0, then A
+    sb_idle(2);
+    for (int length = 10; length <= 40; length += 10) begin
+      p = packet(32'(stamp_next), 1, 5, 1, 6, length, SFU_YELLOW);
+      sb_cycle(1, p, result(SFU_YELLOW, p.tag, 1, 0));
+      if (stamp_next == I + 4) sb.doorbell(b, I + 3);
+    end
+
+    // B enables meter 6 with an empty committed bucket and 100 bytes peak
+    sb_idle(1);
+    for (int k = 7; k <= 9; k++) begin
+      p = packet(32'(stamp_next), 1, 5, 1, 6, 50, SFU_GREEN);
+      sb_cycle(1, p, result(k == 9 ? SFU_RED : SFU_YELLOW, p.tag, 1, 1));
+    end
+
+    // Narrow: REFRESH of meter 1, due at I + 8, here
+    sb_idle(1);
+    sb.doorbell(c, I + 10);
+    for (int k = 11; k <= 15; k++) sb_count(5, 1, SFU_RED);
+
+    // Narrow: REFRESH of meter 2, then C. Full: C.
+    sb_idle(2);
+    for (int k = 18; k <= 32; k++) begin
+      sb_count(5, 2, SFU_GREEN);
+      if (k == 30) sb.doorbell(d, I + 30);
+    end
+
+    // Narrow: the REFRESH due at I + 24 takes I + 33 with meter 3 and the one
+    // due at I + 32 is dropped. D at I + 33 (full) or I + 34 (narrow).
+    sb_idle(2);
+    for (int k = 35; k <= 40; k++) begin
+      sb_count(7, 3, SFU_GREEN);
+      if (k == 36) sb.doorbell(e, I + 36);
+    end
+
+    // Narrow: REFRESH of meter 4, due at I + 40, then E. Full: E.
+    sb_idle(2);
+    for (int k = 43; k <= 50; k++) sb_count(7, 3, SFU_GREEN);
+    sb.doorbell(f, I + 50);
+
+    expect_value("stream results waiting", sb.observed.size() > 0, 1);
+    sb.completion(cpl(x, SFU_STATUS_BADCMD, 0));
+    sb.completion(ctr_cpl(a, I + 1, 0, 0));
+    sb.completion(cpl(b, SFU_STATUS_OK, I + 6));
+    sb.completion(ctr_cpl(c, NARROW ? I + 17 : I + 16, 12, 255));
+    sb.completion(ctr_cpl(d, NARROW ? I + 34 : I + 33, 15, 30));
+    read_e = cpl(e, SFU_STATUS_OK, NARROW ? I + 42 : I + 41);
+    read_e.enable = 1;
+    read_e.pbs = 100;
+    sb.completion(read_e);
+
+    // F takes I + 52, two cycles after its doorbell, and software reads it
+    // long after. Narrow: REFRESH of meter 5 at I + 51, then one every 8.
+    sb_idle(300);
+    sb.completion(ctr_cpl(f, I + 52, 14, 42));
+    sb_flush();
+
+    counts = sb.predicted_counts();
+    expect_value("stream init count", counts.init, init_packets);
+    expect_value("stream green count", counts.green, 0);
+    expect_value("stream yellow count", counts.yellow, 2);
+    expect_value("stream red count", counts.red, 1);
+    expect_value("stream drops", sb.predicted_refresh_drops(), NARROW ? 1 : 0);
+    expect_value("stream next meter", sb.next_refresh_meter(), NARROW ? 44 : 1);
+    expect_value("stream REFRESH of meter 0", sb.model.meter_of(0).ts, sfu_ts_t'(I));
+    if (NARROW) begin
+      expect_value("stream REFRESH of meter 2", sb.model.meter_of(2).ts, sfu_ts_t'(I + 16));
+      expect_value("stream REFRESH of meter 3", sb.model.meter_of(3).ts, sfu_ts_t'(I + 33));
+    end
+    expect_value("stream counter 7", sb.model.packets_of(7), 14);
+    sb.check_final();
+    expect_value("stream scoreboard errors", sb.errors, 0);
+    expect_value("stream packets checked", sb.packets_checked, packets_fed);
+    expect_value("stream operations checked", sb.operations_checked, 7);
+    expect_value("stream refreshes", sb.refreshes_checked, NARROW ? 44 : 1);
+  endtask
+
+  // The REFRESH walk wraps at M, at the narrow timestamp size only, where it
+  // takes M * P = 8,192 cycles
+  task automatic scoreboard_walk();
+    if (!NARROW) begin
+      $display("dem_sfu_model_selftest: REFRESH walk past M runs at the narrow size only");
+      return;
+    end
+    sb_start(0);
+    sb_idle(I + SFU_METERS * P + 1);
+    expect_value("walk settled", sb.settle(), 1);
+    expect_value("walk REFRESHes", sb.refreshes_checked, SFU_METERS + 1);
+    expect_value("walk next meter", sb.next_refresh_meter(), 1);
+    expect_value("walk meter 0 again", sb.model.meter_of(0).ts,
+                 sfu_ts_t'(I + SFU_METERS * P));
+    expect_value("walk meter 1", sb.model.meter_of(1).ts, sfu_ts_t'(I + P));
+    sb.check_final();
+    expect_value("walk scoreboard errors", sb.errors, 0);
+  endtask
+
+  // Reset in mid-traffic drops the results in flight and starts again
+  task automatic scoreboard_reset();
+    sb_start(0);
+    sb_idle(I + 1);
+    for (int k = 0; k < 20; k++) sb_count(2, 10, SFU_GREEN);
+    outputs.delete();
+    output_due.delete();
+    sb.reset_released();
+    stamp_next = 0;
+    expect_value("reset errors", sb.errors, 0);
+    expect_value("reset packets checked", sb.packets_checked, 20 - SFU_LATENCY);
+    // The first packet after init, in the slot its REFRESH would take
+    sb_idle(I);
+    sb_count(2, 10, SFU_GREEN);
+    sb_flush();
+    expect_value("reset counter", sb.model.packets_of(2), 1);
+    expect_value("reset REFRESH late", sb.model.meter_of(0).ts, sfu_ts_t'(I + 1));
+    sb.check_final();
+    expect_value("after reset errors", sb.errors, 0);
+  endtask
+
+  // Faults the scoreboard must find, one in each case
+
+  function automatic void expect_fault(string what);
+    sb_flush();
+    sb.check_final();
+    checks++;
+    if (sb.errors != 1)
+      fail($sformatf("scoreboard case %s: %0d errors, expected 1", what, sb.errors));
+  endfunction
+
+  task automatic scoreboard_faults();
+    sfu_desc_t d;
+    sfu_desc_t other;
+    sfu_pkt_t p;
+
+    $display("dem_sfu_model_selftest: scoreboard cases with one fault each follow");
+
+    sb_start(1);
+    sb_idle(I + 1);
+    p = packet(32'(stamp_next), 1, 0, 0, 0, 5, SFU_GREEN);
+    sb_cycle(1, p, result(SFU_RED, p.tag, 1, 0));
+    expect_fault("wrong color");
+
+    sb_start(1);
+    sb_idle(I + 1);
+    p = packet(32'(stamp_next), 1, 0, 0, 0, 5, SFU_GREEN);
+    sb_cycle(1, p, result(SFU_GREEN, p.tag, 1, 0));
+    outputs.delete();
+    output_due.delete();
+    expect_fault("missing result");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 1);
+    sb.doorbell(d, I);
+    sb_count(0, 1, SFU_GREEN);
+    sb_count(0, 1, SFU_GREEN);
+    sb_idle(1);
+    sb.completion(ctr_cpl(d, I + 2, 2, 2));
+    expect_fault("operation in a packet slot");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(5);
+    sb.doorbell(d, 5);
+    sb_idle(I - 5 + 2);
+    sb.completion(ctr_cpl(d, I, 0, 0));
+    expect_fault("operation in a REFRESH slot");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 4);
+    sb.doorbell(d, I + 4);
+    sb_idle(3);
+    sb.completion(ctr_cpl(d, I + 5, 0, 0));
+    expect_fault("operation before its doorbell");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    other = ctr_read(1, 0);
+    sb_idle(I + 2);
+    sb.doorbell(d, I + 1);
+    sb.doorbell(other, I + 2);
+    sb_idle(4);
+    sb.completion(ctr_cpl(d, I + 5, 0, 0));
+    sb.completion(ctr_cpl(other, I + 4, 0, 0));
+    expect_fault("operations out of doorbell order");
+
+    sb_start(1);
+    d = ctr_read(SFU_COUNTERS, 0);
+    sb_idle(I + 2);
+    sb.doorbell(d, I + 1);
+    sb.completion(cpl(d, SFU_STATUS_BADARG, I + 1));
+    expect_fault("BADARG with a stamp");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 1);
+    sb_count(0, 7, SFU_GREEN);
+    sb.doorbell(d, I + 1);
+    sb_idle(2);
+    sb.completion(ctr_cpl(d, I + 3, 2, 7));
+    expect_fault("wrong count");
+
+    sb_start(1);
+    d = mtr_set(0, 1, 1, 1, 1, 1, 0, 0);
+    sb_idle(I + 2);
+    sb.doorbell(d, I + 1);
+    sb.completion(cpl(d, SFU_STATUS_BADARG, 0));
+    expect_fault("valid descriptor refused");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 4);
+    for (int k = 0; k < sb.doorbell_lag; k++) sb_count(0, 1, SFU_GREEN);
+    sb.doorbell(d, I + 1);
+    sb.completion(ctr_cpl(d, I + 3, 0, 0));
+    expect_fault("doorbell reported after its slots");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 4);
+    sb.completion(ctr_cpl(d, I + 3, 0, 0));
+    expect_fault("completion with no doorbell");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    sb_idle(I + 4);
+    sb.doorbell(d, I + 1);
+    expect_fault("no completion");
+
+    sb_start(1);
+    d = ctr_read(0, 0);
+    other = desc(4'd0, 0);
+    sb_idle(I + 2);
+    sb.doorbell(other, I + 1);
+    sb.doorbell(d, I + 2);
+    sb_idle(3);
+    sb.completion(ctr_cpl(d, I + 4, 0, 0));
+    sb.completion(cpl(other, SFU_STATUS_BADCMD, 0));
+    expect_fault("completion ahead of an earlier BADCMD's");
+
+    sb_start(1);
+    sb_idle(I + 1);
+    for (int k = 0; k < 20; k++) sb_count(2, 10, SFU_GREEN);
+    void'(outputs.pop_back());
+    void'(output_due.pop_back());
+    sb_idle(12);
+    sb.reset_released();
+    stamp_next = 0;
+    expect_fault("result lost long before a reset");
+
+  endtask
+
   initial begin
     faults = 0;
     checks = 0;
@@ -458,6 +820,10 @@ module dem_sfu_model_selftest;
     counters();
     argument_checks();
     init_time();
+    scoreboard_stream();
+    scoreboard_walk();
+    scoreboard_reset();
+    scoreboard_faults();
     $display("dem_sfu_model_selftest: %0d model checks", checks);
     if (faults == 0) $display("dem_sfu_model_selftest: passed");
     else $display("dem_sfu_model_selftest: %0d failures", faults);

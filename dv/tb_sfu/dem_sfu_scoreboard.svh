@@ -19,6 +19,7 @@ typedef struct {
   sfu_desc_t desc;
   longint doorbell;
   bit [3:0] status;
+  bit late;
   bit known;
   longint number;
   sfu_cpl_t got;
@@ -30,6 +31,9 @@ typedef struct {
   sfu_result_t result;
 } sfu_expect_t;
 
+// The model holds the state of the last slot applied. Slots wait behind a
+// free idle cycle that an operation could still take, so tests that read the
+// model directly call settle() first.
 class dem_sfu_scoreboard;
 
   localparam longint INIT_LENGTH = longint'(SFU_INIT_LENGTH);
@@ -182,9 +186,11 @@ class dem_sfu_scoreboard;
     if (entry.doorbell < last_doorbell)
       error($sformatf("doorbell of stamp %0d reported after one of stamp %0d", stamp,
                       last_doorbell[31:0]));
-    if (entry.status == SFU_STATUS_OK && entry.doorbell + 2 <= last_free_passed)
+    if (entry.status == SFU_STATUS_OK && entry.doorbell + 2 <= last_free_passed) begin
       error($sformatf("doorbell of stamp %0d reported after its free idle cycle %0d %s", stamp,
                       last_free_passed[31:0], "was taken as empty"));
+      entry.late = 1;
+    end
     last_doorbell = entry.doorbell;
     if (entry.status == SFU_STATUS_OK) valid.push_back(entry);
     else invalid.push_back(entry);
@@ -239,6 +245,14 @@ class dem_sfu_scoreboard;
 
     number = number_of(c.stamp);
     first = slots.size() != 0 ? slots[0].number : next_number;
+
+    // Already reported late, and its slot has gone by
+    if (valid[known_ops].late && number < first) begin
+      valid.delete(known_ops);
+      advance(0);
+      return;
+    end
+
     if (number < valid[known_ops].doorbell + 2 || number < INIT_LENGTH ||
         number <= last_op_number || number < first || number >= next_number) begin
       error($sformatf("tag %0d, opcode %0d has stamp %0d, %s %0d, %s", c.tag, c.opcode, c.stamp,
