@@ -39,18 +39,27 @@ module dem_sfu_top_sva (
     cmd_op_tag,
     cmd_op_index,
     cmd_op_clear,
+    cmd_op_fill,
+    cmd_op_packets,
+    cmd_op_bytes,
+    cmd_op_cfg,
     cmd_op_take,
     ctr_a_op,
     ctr_a_index,
     ctr_a_length,
+    ctr_a_packets,
+    ctr_a_bytes,
     mtr_a_op,
     mtr_a_index,
     mtr_a_color,
     mtr_a_now,
+    mtr_a_fill,
+    mtr_a_cfg,
     cmd_cpl_valid,
     cmd_cpl_kind,
     cmd_cpl_tag,
-    cmd_cpl_stamp
+    cmd_cpl_stamp,
+    cmd_out_init
 );
   `include "dem_axil.vh"
   `include "dem_sfu_defs.vh"
@@ -96,18 +105,27 @@ module dem_sfu_top_sva (
   input wire [SFU_DESC_INDEX_BITS-1:0] cmd_op_index;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire cmd_op_clear;
+  input wire cmd_op_fill;
+  input wire [SFU_PKT_BITS-1:0] cmd_op_packets;
+  input wire [SFU_BYTE_BITS-1:0] cmd_op_bytes;
+  input wire [SFU_CFG_BITS-1:0] cmd_op_cfg;
   input wire cmd_op_take;
   input wire [SFU_CTR_OP_BITS-1:0] ctr_a_op;
   input wire [SFU_CTR_INDEX_BITS-1:0] ctr_a_index;
   input wire [SFU_LEN_BITS-1:0] ctr_a_length;
+  input wire [SFU_PKT_BITS-1:0] ctr_a_packets;
+  input wire [SFU_BYTE_BITS-1:0] ctr_a_bytes;
   input wire [SFU_MTR_OP_BITS-1:0] mtr_a_op;
   input wire [SFU_MTR_INDEX_BITS-1:0] mtr_a_index;
   input wire [SFU_COLOR_BITS-1:0] mtr_a_color;
   input wire [SFU_TS_BITS-1:0] mtr_a_now;
+  input wire mtr_a_fill;
+  input wire [SFU_CFG_BITS-1:0] mtr_a_cfg;
   input wire cmd_cpl_valid;
   input wire [SFU_KIND_BITS-1:0] cmd_cpl_kind;
   input wire [SFU_TAG_BITS-1:0] cmd_cpl_tag;
   input wire [SFU_STAMP_BITS-1:0] cmd_cpl_stamp;
+  input wire cmd_out_init;
 
   // A property sampled at the accept edge sees the result register one edge
   // after it is loaded, and the completion in the write cycle likewise.
@@ -129,6 +147,10 @@ module dem_sfu_top_sva (
   reg [COUNT_BITS-1:0] quiet;
   reg [COUNT_BITS-1:0] age;
   reg offered_last;
+  reg waiting_last;
+  reg [SFU_KIND_BITS-1:0] offer_kind_last;
+  reg [SFU_TAG_BITS-1:0] offer_tag_last;
+  reg [SFU_DESC_INDEX_BITS-1:0] offer_index_last;
 
   // Slot classes at the accept edge
   wire packet_accept;
@@ -185,6 +207,10 @@ module dem_sfu_top_sva (
   reg [SFU_LEN_BITS-1:0] due_length_a;
   reg [SFU_COLOR_BITS-1:0] due_color_a;
   reg [SFU_TS_BITS-1:0] due_now_a;
+  reg [SFU_PKT_BITS-1:0] due_packets_a;
+  reg [SFU_BYTE_BITS-1:0] due_bytes_a;
+  reg due_fill_a;
+  reg [SFU_CFG_BITS-1:0] due_cfg_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,6 +230,10 @@ module dem_sfu_top_sva (
     due_length_a <= sfu_in_length;
     due_color_a <= sfu_in_color;
     due_now_a <= edge_stamp[SFU_TS_BITS-1:0];
+    due_packets_a <= cmd_op_packets;
+    due_bytes_a <= cmd_op_bytes;
+    due_fill_a <= cmd_op_fill;
+    due_cfg_a <= cmd_op_cfg;
   end
 
   // Packets and software operations in flight, one entry per edge. Reset
@@ -303,6 +333,12 @@ module dem_sfu_top_sva (
   // on the values sampled at that edge takes the sampled reset as well.
   assign checks_off = !rst_n || !reset_seen;
 
+  always @(posedge clk) begin
+    offer_kind_last  <= cmd_op_kind;
+    offer_tag_last   <= cmd_op_tag;
+    offer_index_last <= cmd_op_index;
+  end
+
   // Reference stamp and end of init
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,8 +359,10 @@ module dem_sfu_top_sva (
       quiet <= {COUNT_BITS{1'b0}};
       age <= {COUNT_BITS{1'b0}};
       offered_last <= 1'b0;
+      waiting_last <= 1'b0;
     end else begin
       offered_last <= cmd_op_valid;
+      waiting_last <= cmd_op_valid && !cmd_op_take;
       if (sfu_slot_req || !sfu_in_valid) begin
         quiet <= {COUNT_BITS{1'b0}};
       end else if (quiet != QUIET_MAX) begin
@@ -430,6 +468,25 @@ module dem_sfu_top_sva (
       cmd_op_valid && !sfu_in_valid |-> cmd_op_take)
   else $error("idle input cycle not used by the offered operation");
 
+  // An offer stays until it is taken. A REFRESH that falls due goes ahead of
+  // a waiting software operation, which is offered again after it.
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (checks_off) waiting_last |-> cmd_op_valid)
+  else $error("offer withdrawn before it was taken");
+
+  a_refresh_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      waiting_last && offer_kind_last == SFU_KIND_REFRESH |->
+      cmd_op_kind == SFU_KIND_REFRESH && cmd_op_index == offer_index_last)
+  else $error("waiting REFRESH changed before it was taken");
+
+  a_software_held :
+  assert property (@(posedge clk) disable iff (checks_off)
+      waiting_last && offer_kind_last != SFU_KIND_REFRESH |->
+      cmd_op_kind == SFU_KIND_REFRESH
+      || (cmd_op_kind == offer_kind_last && cmd_op_tag == offer_tag_last))
+  else $error("waiting operation of tag %0h changed before it was taken", $sampled(offer_tag_last));
+
   // Accept mux: what the units see in the accept cycle
   a_slot_ops :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -450,6 +507,16 @@ module dem_sfu_top_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       due_packet_a |-> ctr_a_length == due_length_a && mtr_a_color == due_color_a)
   else $error("packet slot with length %0d", $sampled(ctr_a_length));
+
+  a_slot_write_data :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ctr_a_op == SFU_CTR_OP_WRITE |-> ctr_a_packets == due_packets_a && ctr_a_bytes == due_bytes_a)
+  else $error("CTR_WRITE slot with counts other than offered");
+
+  a_slot_set_data :
+  assert property (@(posedge clk) disable iff (checks_off)
+      mtr_a_op == SFU_MTR_OP_SET |-> mtr_a_fill == due_fill_a && mtr_a_cfg == due_cfg_a)
+  else $error("MTR_SET slot with a configuration other than offered");
 
   a_slot_now :
   assert property (@(posedge clk) disable iff (checks_off) age != 0 |-> mtr_a_now == due_now_a)
@@ -489,6 +556,11 @@ module dem_sfu_top_sva (
   assert property (@(posedge clk) disable iff (checks_off)
       sfu_out_valid && !sfu_out_metered |-> sfu_out_color == result_color)
   else $error("unmetered result for tag %0h changed its pre-color", $sampled(sfu_out_tag));
+
+  a_init_flag :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sfu_out_valid |-> cmd_out_init == result_init)
+  else $error("result init flag %0d for tag %0h", $sampled(cmd_out_init), $sampled(sfu_out_tag));
 
   a_meter_color :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -624,16 +696,25 @@ bind dem_sfu_top dem_sfu_top_sva u_dem_sfu_top_sva (
     .cmd_op_tag(cmd_op_tag),
     .cmd_op_index(cmd_op_index),
     .cmd_op_clear(cmd_op_clear),
+    .cmd_op_fill(cmd_op_fill),
+    .cmd_op_packets(cmd_op_packets),
+    .cmd_op_bytes(cmd_op_bytes),
+    .cmd_op_cfg(cmd_op_cfg),
     .cmd_op_take(top_op_take),
     .ctr_a_op(ctr_a_op),
     .ctr_a_index(ctr_a_index),
     .ctr_a_length(top_length_a),
+    .ctr_a_packets(ctr_a_packets),
+    .ctr_a_bytes(ctr_a_bytes),
     .mtr_a_op(mtr_a_op),
     .mtr_a_index(mtr_a_index),
     .mtr_a_color(mtr_a_color),
     .mtr_a_now(mtr_a_now),
+    .mtr_a_fill(mtr_a_fill),
+    .mtr_a_cfg(mtr_a_cfg),
     .cmd_cpl_valid(cmd_cpl_valid),
     .cmd_cpl_kind(top_kind_w),
     .cmd_cpl_tag(top_tag_w),
-    .cmd_cpl_stamp(top_stamp_w)
+    .cmd_cpl_stamp(top_stamp_w),
+    .cmd_out_init(top_out_init_o)
 );
