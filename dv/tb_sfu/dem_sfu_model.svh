@@ -15,7 +15,7 @@ class dem_sfu_model;
   function void reset();
     foreach (ctr_packets[i]) begin
       ctr_packets[i] = '0;
-      ctr_bytes[i] = '0;
+      ctr_bytes[i]   = '0;
     end
     foreach (meters[i]) meters[i] = '{default: '0};
     counts = '{default: 0};
@@ -29,7 +29,7 @@ class dem_sfu_model;
                                       sfu_ts_t elapsed);
     sfu_tokens_t sum;
     sfu_tokens_t limit;
-    sum = tokens + sfu_tokens_t'(rate) * sfu_tokens_t'(elapsed);
+    sum   = tokens + sfu_tokens_t'(rate) * sfu_tokens_t'(elapsed);
     limit = full_bucket(burst);
     return sum < limit ? sum : limit;
   endfunction
@@ -125,21 +125,21 @@ class dem_sfu_model;
     c.status = check(d);
     if (c.status != SFU_STATUS_OK) return c;
     c.stamp = stamp;
-    index = int'(d.index);
+    index   = int'(d.index);
 
     case (d.opcode)
       SFU_OP_CTR_READ: begin
         c.packets = 64'(ctr_packets[index]);
-        c.bytes = 64'(ctr_bytes[index]);
+        c.bytes   = 64'(ctr_bytes[index]);
         if (d.clear) begin
           ctr_packets[index] = '0;
-          ctr_bytes[index] = '0;
+          ctr_bytes[index]   = '0;
         end
       end
 
       SFU_OP_CTR_WRITE: begin
         ctr_packets[index] = sfu_pkt_count_t'(d.packets);
-        ctr_bytes[index] = sfu_byte_count_t'(d.bytes);
+        ctr_bytes[index]   = sfu_byte_count_t'(d.bytes);
       end
 
       SFU_OP_MTR_SET: begin

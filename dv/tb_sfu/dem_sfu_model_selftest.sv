@@ -79,8 +79,7 @@ module dem_sfu_model_selftest;
     return p;
   endfunction
 
-  function automatic sfu_result_t result(bit [1:0] color, bit [15:0] tag, bit counted,
-                                         bit metered);
+  function automatic sfu_result_t result(bit [1:0] color, bit [15:0] tag, bit counted, bit metered);
     sfu_result_t r;
     r.color = color;
     r.tag = tag;
@@ -96,10 +95,17 @@ module dem_sfu_model_selftest;
     got = model.packet(p, 0);
     checks++;
     if (got != result(color, p.tag, counted, metered))
-      fail($sformatf("%s: got color %0d tag %0d counted %0d metered %0d, %s", what, got.color,
-                     got.tag, got.counted, got.metered, $sformatf(
-                     "expected color %0d tag %0d counted %0d metered %0d", color, p.tag, counted,
-                     metered)));
+      fail($sformatf(
+           "%s: got color %0d tag %0d counted %0d metered %0d, %s",
+           what,
+           got.color,
+           got.tag,
+           got.counted,
+           got.metered,
+           $sformatf(
+               "expected color %0d tag %0d counted %0d metered %0d", color, p.tag, counted, metered
+           )
+           ));
   endfunction
 
   // Run an operation and compare its status, stamp, tag and opcode
@@ -115,8 +121,7 @@ module dem_sfu_model_selftest;
   endfunction
 
   // An operation that returns no data
-  function automatic void run_plain(string what, sfu_desc_t d, bit [31:0] stamp,
-                                    bit [3:0] status);
+  function automatic void run_plain(string what, sfu_desc_t d, bit [31:0] stamp, bit [3:0] status);
     sfu_cpl_t c;
     sfu_cpl_t blank;
     c = run_op(what, d, stamp, status);
@@ -145,9 +150,8 @@ module dem_sfu_model_selftest;
 
   // MTR_READ and its fields
   function automatic void expect_read(string what, int meter, bit [31:0] stamp, bit [31:0] cir,
-                                      bit [31:0] pir, bit [31:0] cbs, bit [31:0] pbs,
-                                      bit enable, bit aware, longint unsigned tc,
-                                      longint unsigned tp);
+                                      bit [31:0] pir, bit [31:0] cbs, bit [31:0] pbs, bit enable,
+                                      bit aware, longint unsigned tc, longint unsigned tp);
     sfu_cpl_t c;
     c = run_op(what, desc(SFU_OP_MTR_READ, meter), stamp, SFU_STATUS_OK);
     expect_value({what, " CIR"}, c.cir, cir);
@@ -178,8 +182,7 @@ module dem_sfu_model_selftest;
     model.reset();
     run_plain("example set", mtr_set(7, 1165, 2330, 2000, 6000, 1, 0, 1), 1000, SFU_STATUS_OK);
     // Same stamp, so elapsed is 0 and the buckets stay at 2,000 and 6,000 bytes
-    run_plain("example retune", mtr_set(7, 1165, 2330, 3000, 6000, 1, 0, 0), 1000,
-              SFU_STATUS_OK);
+    run_plain("example retune", mtr_set(7, 1165, 2330, 3000, 6000, 1, 0, 0), 1000, SFU_STATUS_OK);
     expect_buckets("example before", 7, 2000 * UNIT, 6000 * UNIT);
     run_packet("example first", packet(1000, 0, 0, 1, 7, 1500, SFU_GREEN), SFU_GREEN, 0, 1);
     expect_buckets("example first", 7, 500 * UNIT, 4500 * UNIT);
@@ -220,8 +223,13 @@ module dem_sfu_model_selftest;
       for (int color = 0; color < 4; color++) begin
         for (int level = 0; level < 3; level++) begin
           meter = 100 + mode_index * 12 + color * 3 + level;
-          what = $sformatf("%s pre-color %0d buckets %0d/%0d", mode ? "aware" : "blind", color,
-                           cbs[level], pbs[level]);
+          what = $sformatf(
+              "%s pre-color %0d buckets %0d/%0d",
+              mode ? "aware" : "blind",
+              color,
+              cbs[level],
+              pbs[level]
+          );
           run_plain(what, mtr_set(meter, 0, 0, cbs[level], pbs[level], 1, mode, 1), stamp,
                     SFU_STATUS_OK);
           stamp++;
@@ -243,11 +251,11 @@ module dem_sfu_model_selftest;
 
     // Unmetered packets keep their pre-color, 3 included
     for (int color = 0; color < 4; color++) begin
-      run_packet($sformatf("no meter pre-color %0d", color),
-                 packet(stamp, 0, 0, 0, 100, 100, 2'(color)), 2'(color), 0, 0);
+      run_packet($sformatf("no meter pre-color %0d", color), packet(
+                 stamp, 0, 0, 0, 100, 100, 2'(color)), 2'(color), 0, 0);
       stamp++;
-      run_packet($sformatf("disabled meter pre-color %0d", color),
-                 packet(stamp, 1, 9, 1, 99, 100, 2'(color)), 2'(color), 1, 0);
+      run_packet($sformatf("disabled meter pre-color %0d", color), packet(
+                 stamp, 1, 9, 1, 99, 100, 2'(color)), 2'(color), 1, 0);
       stamp++;
     end
     expect_value("unmetered red count", model.global_counts().red, 12);
@@ -338,8 +346,8 @@ module dem_sfu_model_selftest;
     expect_read("wrap 65536", 50, 141372, 3, 4, 1 << 24, 1 << 24, 0, 0, NARROW ? 30900 : 424116,
                 NARROW ? 41200 : 565488);
     // A stamp below the timestamp
-    expect_read("wrap back", 50, 100, 3, 4, 1 << 24, 1 << 24, 0, 0, NARROW ? 196908 : 64'd12884902188,
-                NARROW ? 262544 : 64'd17179869584);
+    expect_read("wrap back", 50, 100, 3, 4, 1 << 24, 1 << 24, 0, 0,
+                NARROW ? 196908 : 64'd12884902188, NARROW ? 262544 : 64'd17179869584);
     model.refresh(165636, 50);
     expect_value("refresh timestamp", model.meter_of(50).ts, NARROW ? 34564 : 165636);
     expect_buckets("refresh", 50, NARROW ? 196908 + 3 * 34464 : 64'd12884902188 + 3 * 165536,
@@ -388,8 +396,7 @@ module dem_sfu_model_selftest;
     run_plain("CTR_READ index 0xffff", ctr_read(16'hffff, 0), 4002, SFU_STATUS_BADARG);
     run_plain("CTR_WRITE index C", ctr_write(SFU_COUNTERS, 1, 1), 4002, SFU_STATUS_BADARG);
     run_plain("MTR_READ index M", desc(SFU_OP_MTR_READ, SFU_METERS), 4002, SFU_STATUS_BADARG);
-    run_plain("MTR_SET index M", mtr_set(SFU_METERS, 1, 1, 1, 1, 1, 0, 1), 4002,
-              SFU_STATUS_BADARG);
+    run_plain("MTR_SET index M", mtr_set(SFU_METERS, 1, 1, 1, 1, 1, 0, 1), 4002, SFU_STATUS_BADARG);
     run_plain("MTR_SET CIR 2^29", mtr_set(60, RATE_MAX + 1, RATE_MAX + 1, 1, 1, 1, 0, 1), 4002,
               SFU_STATUS_BADARG);
     run_plain("MTR_SET PIR 2^29", mtr_set(60, 1, RATE_MAX + 1, 1, 1, 1, 0, 1), 4002,
@@ -398,8 +405,7 @@ module dem_sfu_model_selftest;
               SFU_STATUS_BADARG);
     run_plain("MTR_SET PBS 2^24 + 1", mtr_set(60, 1, 1, 1, BURST_MAX + 1, 1, 0, 1), 4002,
               SFU_STATUS_BADARG);
-    run_plain("MTR_SET PIR below CIR", mtr_set(60, 11, 10, 1, 1, 1, 0, 1), 4002,
-              SFU_STATUS_BADARG);
+    run_plain("MTR_SET PIR below CIR", mtr_set(60, 11, 10, 1, 1, 1, 0, 1), 4002, SFU_STATUS_BADARG);
     run_plain("MTR_SET CBS 2^32 - 1", mtr_set(60, 1, 1, '1, 1, 1, 0, 1), 4002, SFU_STATUS_BADARG);
     checks++;
     if (model.meter_of(60) != saved) fail("a refused MTR_SET changed its meter");
@@ -430,12 +436,17 @@ module dem_sfu_model_selftest;
     model.reset();
     run_plain("init set", mtr_set(70, 0, 0, 10, 10, 1, 1, 1), 9000, SFU_STATUS_OK);
     for (int color = 0; color < 4; color++) begin
-      p = packet(color, 1, 70, 1, 70, 100, 2'(color));
+      p   = packet(color, 1, 70, 1, 70, 100, 2'(color));
       got = model.packet(p, 1);
       checks++;
       if (got != result(2'(color), p.tag, 0, 0))
-        fail($sformatf("init-time packet of pre-color %0d: got color %0d counted %0d metered %0d",
-                       color, got.color, got.counted, got.metered));
+        fail($sformatf(
+             "init-time packet of pre-color %0d: got color %0d counted %0d metered %0d",
+             color,
+             got.color,
+             got.counted,
+             got.metered
+             ));
     end
     expect_value("init count", model.global_counts().init, 4);
     expect_value("init counter", model.packets_of(70), 0);
@@ -481,7 +492,7 @@ module dem_sfu_model_selftest;
     sfu_pkt_t blank;
     sfu_result_t none;
     blank = '{default: '0};
-    none = '{default: '0};
+    none  = '{default: '0};
     repeat (cycles) sb_cycle(0, blank, none);
   endfunction
 
@@ -643,8 +654,7 @@ module dem_sfu_model_selftest;
     expect_value("walk settled", sb.settle(), 1);
     expect_value("walk REFRESHes", sb.refreshes_checked, SFU_METERS + 1);
     expect_value("walk next meter", sb.next_refresh_meter(), 1);
-    expect_value("walk meter 0 again", sb.model.meter_of(0).ts,
-                 sfu_ts_t'(I + SFU_METERS * P));
+    expect_value("walk meter 0 again", sb.model.meter_of(0).ts, sfu_ts_t'(I + SFU_METERS * P));
     expect_value("walk meter 1", sb.model.meter_of(1).ts, sfu_ts_t'(I + P));
     sb.check_final();
     expect_value("walk scoreboard errors", sb.errors, 0);
@@ -652,21 +662,44 @@ module dem_sfu_model_selftest;
 
   // Reset in mid-traffic drops the results in flight and starts again
   task automatic scoreboard_reset();
+    sfu_desc_t write;
+    sfu_desc_t set;
+    write = ctr_write(2, 100, 100);
+    set   = mtr_set(3, 0, 0, 0, 0, 1, 0, 1);
+
+    // A CTR_WRITE in flight loses its completion, and the results after it
+    // are still checked
     sb_start(0);
     sb_idle(I + 1);
-    for (int k = 0; k < 20; k++) sb_count(2, 10, SFU_GREEN);
+    for (int k = 1; k <= 10; k++) sb_count(2, 10, SFU_GREEN);
+    sb.doorbell(write, I + 10);
+    sb_idle(1);
+    for (int k = 12; k <= 21; k++) sb_count(2, 10, SFU_GREEN);
     outputs.delete();
     output_due.delete();
     sb.reset_released();
     stamp_next = 0;
     expect_value("reset errors", sb.errors, 0);
-    expect_value("reset packets checked", sb.packets_checked, 20 - SFU_LATENCY);
+    expect_value("reset packets checked", sb.packets_checked, 12);
+    expect_value("reset unchecked", sb.unchecked, 0);
+
     // The first packet after init, in the slot its REFRESH would take
     sb_idle(I);
     sb_count(2, 10, SFU_GREEN);
     sb_flush();
     expect_value("reset counter", sb.model.packets_of(2), 1);
     expect_value("reset REFRESH late", sb.model.meter_of(0).ts, sfu_ts_t'(I + 1));
+
+    // An MTR_SET that lost its completion leaves the packets after it unchecked
+    sb.doorbell(set, 32'(stamp_next - 1));
+    sb_idle(2);
+    for (int k = 0; k < 12; k++) sb_count(3, 1, SFU_GREEN);
+    outputs.delete();
+    output_due.delete();
+    sb.reset_released();
+    stamp_next = 0;
+    expect_value("reset after MTR_SET errors", sb.errors, 0);
+    expect_value("reset after MTR_SET unchecked", sb.unchecked, 12);
     sb.check_final();
     expect_value("after reset errors", sb.errors, 0);
   endtask
@@ -684,7 +717,7 @@ module dem_sfu_model_selftest;
   task automatic scoreboard_faults();
     sfu_desc_t d;
     sfu_desc_t other;
-    sfu_pkt_t p;
+    sfu_pkt_t  p;
 
     $display("dem_sfu_model_selftest: scoreboard cases with one fault each follow");
 

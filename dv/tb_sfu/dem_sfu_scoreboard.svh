@@ -27,7 +27,7 @@ typedef struct {
 
 // A predicted result waiting for the output port
 typedef struct {
-  bit [31:0] stamp;
+  bit [31:0]   stamp;
   sfu_result_t result;
 } sfu_expect_t;
 
@@ -120,6 +120,15 @@ class dem_sfu_scoreboard;
   // at the reset have no result, and everything else starts again.
   function void reset_released();
     void'(settle_all(1));
+
+    // A counter operation changes no result, so one whose completion the
+    // reset lost does not hold back the packets after it
+    while (queued_packets != 0 && known_ops == 0 && valid.size() != 0 &&
+           valid[0].desc.opcode inside {SFU_OP_CTR_READ, SFU_OP_CTR_WRITE}) begin
+      void'(valid.pop_front());
+      void'(settle_all(1));
+    end
+
     if (queued_packets != 0) begin
       unchecked += longint'(queued_packets);
       $warning("dem_sfu_scoreboard: %0d packets before the reset left unchecked, %s",
@@ -129,8 +138,8 @@ class dem_sfu_scoreboard;
     end
     foreach (expected[i]) begin
       if (number_of(expected[i].stamp) < next_number - longint'(SFU_LATENCY) - 2)
-        error($sformatf("no result for the packet of stamp %0d before the reset",
-                        expected[i].stamp));
+        error($sformatf("no result for the packet of stamp %0d before the reset", expected[i].stamp
+              ));
     end
     clear();
   endfunction
@@ -155,7 +164,7 @@ class dem_sfu_scoreboard;
       slot.kind = SFU_SLOT_PACKET;
       queued_packets++;
     end else if (refresh_waiting) begin
-      slot.kind = SFU_SLOT_REFRESH;
+      slot.kind  = SFU_SLOT_REFRESH;
       slot.meter = int'(refresh_runs % METERS);
       refresh_runs++;
       refresh_waiting = 0;
@@ -184,11 +193,15 @@ class dem_sfu_scoreboard;
     entry.doorbell = number_of(stamp);
     entry.status = dem_sfu_model::check(d);
     if (entry.doorbell < last_doorbell)
-      error($sformatf("doorbell of stamp %0d reported after one of stamp %0d", stamp,
-                      last_doorbell[31:0]));
+      error($sformatf(
+            "doorbell of stamp %0d reported after one of stamp %0d", stamp, last_doorbell[31:0]));
     if (entry.status == SFU_STATUS_OK && entry.doorbell + 2 <= last_free_passed) begin
-      error($sformatf("doorbell of stamp %0d reported after its free idle cycle %0d %s", stamp,
-                      last_free_passed[31:0], "was taken as empty"));
+      error($sformatf(
+            "doorbell of stamp %0d reported after its free idle cycle %0d %s",
+            stamp,
+            last_free_passed[31:0],
+            "was taken as empty"
+            ));
       entry.late = 1;
     end
     last_doorbell = entry.doorbell;
@@ -231,20 +244,24 @@ class dem_sfu_scoreboard;
     longint first;
 
     if (invalid.size() != 0 && invalid[0].doorbell <= valid[known_ops].doorbell)
-      error($sformatf("completion of tag %0d came before the earlier BADCMD or BADARG of tag %0d",
-                      c.tag, invalid[0].desc.tag));
+      error($sformatf(
+            "completion of tag %0d came before the earlier BADCMD or BADARG of tag %0d",
+            c.tag,
+            invalid[0].desc.tag
+            ));
 
     // The stage refused a descriptor that passes the checks, so it took no slot
     if (c.status != SFU_STATUS_OK) begin
-      error($sformatf("tag %0d, opcode %0d answered with status %0d, expected OK", c.tag,
-                      c.opcode, c.status));
+      error($sformatf(
+            "tag %0d, opcode %0d answered with status %0d, expected OK", c.tag, c.opcode, c.status
+            ));
       valid.delete(known_ops);
       advance(0);
       return;
     end
 
     number = number_of(c.stamp);
-    first = slots.size() != 0 ? slots[0].number : next_number;
+    first  = slots.size() != 0 ? slots[0].number : next_number;
 
     // Already reported late, and its slot has gone by
     if (valid[known_ops].late && number < first) begin
@@ -255,9 +272,15 @@ class dem_sfu_scoreboard;
 
     if (number < valid[known_ops].doorbell + 2 || number < INIT_LENGTH ||
         number <= last_op_number || number < first || number >= next_number) begin
-      error($sformatf("tag %0d, opcode %0d has stamp %0d, %s %0d, %s", c.tag, c.opcode, c.stamp,
-                      "doorbell at", valid[known_ops].doorbell[31:0],
-                      "outside the slots it can take"));
+      error($sformatf(
+            "tag %0d, opcode %0d has stamp %0d, %s %0d, %s",
+            c.tag,
+            c.opcode,
+            c.stamp,
+            "doorbell at",
+            valid[known_ops].doorbell[31:0],
+            "outside the slots it can take"
+            ));
       valid.delete(known_ops);
       advance(0);
       return;
@@ -289,9 +312,13 @@ class dem_sfu_scoreboard;
           refreshes_checked++;
         end
         if (known_ops != 0 && valid[0].number == slot.number) begin
-          error($sformatf("tag %0d, opcode %0d has stamp %0d, a %s slot", valid[0].desc.tag,
-                          valid[0].desc.opcode, valid[0].got.stamp,
-                          slot.kind == SFU_SLOT_PACKET ? "packet" : "REFRESH"));
+          error($sformatf(
+                "tag %0d, opcode %0d has stamp %0d, a %s slot",
+                valid[0].desc.tag,
+                valid[0].desc.opcode,
+                valid[0].got.stamp,
+                slot.kind == SFU_SLOT_PACKET ? "packet" : "REFRESH"
+                ));
           apply_op();
         end
       end
@@ -321,7 +348,7 @@ class dem_sfu_scoreboard;
 
   function void apply_packet(sfu_pkt_t p, bit init_time);
     sfu_expect_t entry;
-    entry.stamp = p.stamp;
+    entry.stamp  = p.stamp;
     entry.result = model.packet(p, init_time);
     if (observed.size() != 0) compare_result(entry, observed.pop_front());
     else expected.push_back(entry);
@@ -332,10 +359,21 @@ class dem_sfu_scoreboard;
   function void compare_result(sfu_expect_t want, sfu_result_t got);
     packets_checked++;
     if (got != want.result)
-      error($sformatf("packet of stamp %0d: got color %0d tag %0d counted %0d metered %0d, %s",
-                      want.stamp, got.color, got.tag, got.counted, got.metered, $sformatf(
-                      "expected color %0d tag %0d counted %0d metered %0d", want.result.color,
-                      want.result.tag, want.result.counted, want.result.metered)));
+      error($sformatf(
+            "packet of stamp %0d: got color %0d tag %0d counted %0d metered %0d, %s",
+            want.stamp,
+            got.color,
+            got.tag,
+            got.counted,
+            got.metered,
+            $sformatf(
+                "expected color %0d tag %0d counted %0d metered %0d",
+                want.result.color,
+                want.result.tag,
+                want.result.counted,
+                want.result.metered
+            )
+            ));
   endfunction
 
   function void compare_cpl(sfu_cpl_t want, sfu_cpl_t got);
@@ -364,8 +402,8 @@ class dem_sfu_scoreboard;
       fields = {fields, $sformatf(" aware %0d/%0d", got.aware, want.aware)};
     if (got.tc != want.tc) fields = {fields, $sformatf(" tc %0d/%0d", got.tc, want.tc)};
     if (got.tp != want.tp) fields = {fields, $sformatf(" tp %0d/%0d", got.tp, want.tp)};
-    error($sformatf("completion of tag %0d, opcode %0d (got/expected):%s", want.tag, want.opcode,
-                    fields));
+    error($sformatf(
+          "completion of tag %0d, opcode %0d (got/expected):%s", want.tag, want.opcode, fields));
   endfunction
 
   // Results for tests
@@ -379,8 +417,12 @@ class dem_sfu_scoreboard;
   function bit settle_all(bit quiet_wait);
     advance(1);
     if (queued_packets != 0 && !quiet_wait)
-      error($sformatf("%0d packets wait for the completion of tag %0d, opcode %0d",
-                      queued_packets, valid[0].desc.tag, valid[0].desc.opcode));
+      error($sformatf(
+            "%0d packets wait for the completion of tag %0d, opcode %0d",
+            queued_packets,
+            valid[0].desc.tag,
+            valid[0].desc.opcode
+            ));
     return queued_packets == 0;
   endfunction
 
@@ -406,21 +448,29 @@ class dem_sfu_scoreboard;
   function void check_final();
     void'(settle());
     foreach (valid[i])
-      if (!valid[i].known)
-        error($sformatf("no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
-                        valid[i].desc.tag, valid[i].desc.opcode, valid[i].doorbell[31:0]));
+    if (!valid[i].known)
+      error($sformatf(
+            "no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
+            valid[i].desc.tag,
+            valid[i].desc.opcode,
+            valid[i].doorbell[31:0]
+            ));
     foreach (invalid[i])
-      error($sformatf("no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
-                      invalid[i].desc.tag, invalid[i].desc.opcode, invalid[i].doorbell[31:0]));
+    error($sformatf(
+          "no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
+          invalid[i].desc.tag,
+          invalid[i].desc.opcode,
+          invalid[i].doorbell[31:0]
+          ));
     if (expected.size() != 0)
-      error($sformatf("%0d results never seen, the first of stamp %0d", expected.size(),
-                      expected[0].stamp));
+      error($sformatf(
+            "%0d results never seen, the first of stamp %0d", expected.size(), expected[0].stamp));
     if (observed.size() != 0)
       error($sformatf("%0d results seen with no packet for them", observed.size()));
     $display("dem_sfu_scoreboard: %0d packets, %0d operations and %0d refreshes checked, %s",
-             packets_checked, operations_checked, refreshes_checked, $sformatf(
-             "%0d refreshes dropped, %0d packets unchecked, %0d errors", refresh_drops, unchecked,
-             errors));
+             packets_checked, operations_checked, refreshes_checked,
+             $sformatf("%0d refreshes dropped, %0d packets unchecked, %0d errors", refresh_drops,
+                       unchecked, errors));
   endfunction
 
 endclass
