@@ -7,6 +7,7 @@ rtl/dem_ram_tp.v
 rtl/dem_fifo.v
 rtl/dem_cmd_axil.v
 rtl/dem_sfu_ctr.v
+rtl/dem_sfu_mtr_mul.v
 rtl/dem_sfu_mtr.v
 rtl/dem_sfu_cmd_count.v
 rtl/dem_sfu_cmd_regs.v
