@@ -318,6 +318,8 @@ package dem_sfu_env_pkg;
 
     function new(dem_sfu_scoreboard sb);
       this.sb = sb;
+      foreach (mode_count[i]) mode_count[i] = 0;
+      foreach (distance_count[i]) distance_count[i] = 0;
       distance_cg = new();
       color_cg = new();
       op_cg = new();
@@ -359,7 +361,10 @@ package dem_sfu_env_pkg;
       int mtr;
       ctr = p.ctr_en ? int'(p.ctr_index) : -1;
       mtr = p.mtr_en ? int'(p.mtr_index) : -1;
-      if (ctr >= 0) distance_cg.sample(COV_KIND_PACKET, distance(slot, ctr, 1'b0));
+      if (ctr >= 0) begin
+        distance_count[distance(slot, ctr, 1'b0)]++;
+        distance_cg.sample(COV_KIND_PACKET, distance(slot, ctr, 1'b0));
+      end
       if (mtr >= 0) distance_cg.sample(COV_KIND_PACKET, distance(slot, mtr, 1'b1));
       remember(slot, ctr, mtr);
     endfunction
@@ -384,6 +389,11 @@ package dem_sfu_env_pkg;
       remember(slot, meter ? -1 : index, meter ? index : -1);
     endfunction
 
+    // Results by meter mode and packets by counter distance, for tests
+    // that must see every kind
+    longint unsigned mode_count[4];
+    longint unsigned distance_count[8];
+
     function void result(sfu_pkt_t p, sfu_result_t r, longint slot);
       sfu_meter_t meter;
       int mode;
@@ -395,6 +405,7 @@ package dem_sfu_env_pkg;
         else mode = COV_MODE_BLIND;
       end
       color_cg.sample(r.color, mode);
+      mode_count[mode]++;
     endfunction
 
     function void completion(sfu_cpl_t cpl);
@@ -642,7 +653,12 @@ package dem_sfu_env_pkg;
     // Doorbells answered OKAY with a descriptor that passes the argument
     // checks, and the stamps of their perform edges, for the slot checks
     longint unsigned valid_doorbells;
-    longint doorbell_slot[bit [15:0]];
+    longint last_doorbell_slot;
+
+    // Perform edges of valid doorbells whose completion has not been read,
+    // in order, and of the latest valid doorbells by their count
+    longint waiting_edges[$];
+    longint recent_edges[longint unsigned];
 
     // Staged register values, as written since the last reset
     local bit [31:0] shadow[bit [11:0]];
@@ -670,7 +686,8 @@ package dem_sfu_env_pkg;
       refused = 0;
       aborted = 0;
       valid_doorbells = 0;
-      doorbell_slot.delete();
+      waiting_edges.delete();
+      recent_edges.delete();
     endfunction
 
     task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp,
@@ -826,9 +843,14 @@ package dem_sfu_env_pkg;
           if (cov != null) cov.axi_response(1'b1, resp, 1'b1);
           if (resp == AXI_OKAY) begin
             doorbells++;
+            last_doorbell_slot = slot + 1;
             if (dem_sfu_model::check(d) == SFU_STATUS_OK) begin
               valid_doorbells++;
-              doorbell_slot[d.tag] = slot + 1;
+              waiting_edges.push_back(slot + 1);
+              recent_edges[valid_doorbells] = slot + 1;
+              if (recent_edges.exists(valid_doorbells - 256)) begin
+                recent_edges.delete(valid_doorbells - 256);
+              end
             end
             if ($test$plusargs("TRACE")) begin
               $display("TRACE %0d doorbell %s", slot + 1, sfu_desc_text(d));
@@ -1077,6 +1099,7 @@ package dem_sfu_env_pkg;
     // A completion read and popped: timing checks, then the scoreboard
     function void deliver(sfu_cpl_t cpl, longint info_slot);
       bit valid_op;
+      longint doorbell;
       if ($test$plusargs("TRACE")) begin
         $display("TRACE %0d completion %s tag %h %s stamp %0d", info_slot, sfu_op_name(cpl.opcode),
                  cpl.tag, sfu_status_name(cpl.status), cpl.stamp);
@@ -1097,16 +1120,16 @@ package dem_sfu_env_pkg;
                        cpl.stamp,
                        info_slot
                        ));
-        if (sw.doorbell_slot.exists(cpl.tag)) begin
-          sfu_log::check(longint'(cpl.stamp) >= sw.doorbell_slot[cpl.tag] + 2, $sformatf(
+        doorbell = sw.waiting_edges.size() > 0 ? sw.waiting_edges.pop_front() : -1;
+        if (doorbell >= 0) begin
+          sfu_log::check(longint'(cpl.stamp) >= doorbell + 2, $sformatf(
                          "completion tag %h: slot %0d, doorbell performed before edge %0d",
                          cpl.tag,
                          cpl.stamp,
-                         sw.doorbell_slot[cpl.tag]
+                         doorbell
                          ));
         end
-        if (mon != null)
-          mon.op_slot(cpl, sw.doorbell_slot.exists(cpl.tag) ? sw.doorbell_slot[cpl.tag] : -1);
+        if (mon != null) mon.op_slot(cpl, doorbell);
         last_slot = longint'(cpl.stamp);
         valid_count++;
       end else begin
@@ -1114,7 +1137,6 @@ package dem_sfu_env_pkg;
             cpl.stamp == 0, $sformatf(
             "%s completion tag %h has stamp %0d", sfu_status_name(cpl.status), cpl.tag, cpl.stamp));
       end
-      if (sw.doorbell_slot.exists(cpl.tag)) sw.doorbell_slot.delete(cpl.tag);
       if (cov != null) cov.completion(cpl);
       sb.completion(cpl);
       received.push_back(cpl);
@@ -1308,8 +1330,10 @@ package dem_sfu_env_pkg;
     sfu_rng rng;
     dem_sfu_pkt_gen gen;
 
-    // Generator traffic on or off; scripted items go out either way
+    // Generator traffic on or off; scripted items go out either way. While
+    // budget is not negative, the generator stops after that many packets.
     bit enabled;
+    longint budget;
     sfu_item_t script[$];
 
     // Pipeline head: each request is answered with one idle input cycle
@@ -1335,6 +1359,7 @@ package dem_sfu_env_pkg;
       this.rng = rng;
       this.gen = gen;
       enabled = 1'b0;
+      budget = -1;
       head_on = 1'b0;
       honor = 1'b1;
       round_trip = 14;
@@ -1395,8 +1420,9 @@ package dem_sfu_env_pkg;
         if (script.size() > 0) begin
           item = script[0];
           scripted = 1'b1;
-        end else if (enabled) begin
+        end else if (enabled && budget != 0) begin
           item = gen.next();
+          if (item.valid && budget > 0) budget--;
         end
       end
       if (item.valid) begin
@@ -1439,6 +1465,181 @@ package dem_sfu_env_pkg;
     task wait_script();
       while (script.size() > 0) @(posedge vif.clk);
     endtask
+
+    // Waits until the generator has used its budget
+    task wait_budget();
+      while (enabled && budget > 0) @(posedge vif.clk);
+    endtask
+  endclass
+
+  // Kinds of descriptor the operation generator draws
+  typedef enum int {
+    OPK_CTR_READ,
+    OPK_CTR_READ_CLEAR,
+    OPK_CTR_WRITE,
+    OPK_MTR_SET,
+    OPK_MTR_SET_FILL,
+    OPK_MTR_READ,
+    OPK_BADCMD,
+    OPK_BADARG,
+    OPK_KINDS
+  } sfu_op_kind_e;
+
+  // Kinds of argument that fail the checks
+  typedef enum int {
+    BAD_CTR_INDEX,
+    BAD_MTR_INDEX,
+    BAD_CIR,
+    BAD_PIR,
+    BAD_CBS,
+    BAD_PBS,
+    BAD_PIR_BELOW_CIR,
+    BAD_KINDS
+  } sfu_bad_arg_e;
+
+  // Software operation generator: descriptors on a few hot indices, with
+  // rates and bursts spread over their whole legal range
+  class dem_sfu_op_gen;
+    sfu_rng rng;
+    int unsigned kind_weight[OPK_KINDS];
+    int unsigned hot_ctr[$];
+    int unsigned hot_mtr[$];
+    int unsigned hot_percent;
+    int unsigned noise_percent;
+
+    function new(sfu_rng rng);
+      this.rng = rng;
+      noise_percent = 25;
+      kind_weight = '{10, 8, 6, 8, 4, 10, 2, 4};
+      hot_ctr = {0};
+      hot_mtr = {0};
+      hot_percent = 80;
+    endfunction
+
+    function int unsigned draw_rate();
+      case (rng.below(
+          6
+      ))
+        0: return rng.below(SFU_RATE_1G);
+        1: return rng.range(SFU_RATE_1G, SFU_RATE_100G);
+        2: return SFU_RATE_LIMIT - 1 - rng.below(16);
+        3: return rng.below(64);
+        default: return rng.below(SFU_RATE_LIMIT);
+      endcase
+    endfunction
+
+    function int unsigned draw_burst();
+      case (rng.below(
+          6
+      ))
+        0: return 0;
+        1: return rng.range(64, 1600);
+        2: return rng.range(1600, 20000);
+        3: return SFU_BURST_MAX - rng.below(2);
+        default: return rng.below(SFU_BURST_MAX + 1);
+      endcase
+    endfunction
+
+    function int unsigned draw_index(bit meter);
+      if (meter && hot_mtr.size() > 0 && rng.percent(hot_percent))
+        return hot_mtr[rng.below(hot_mtr.size())];
+      if (!meter && hot_ctr.size() > 0 && rng.percent(hot_percent))
+        return hot_ctr[rng.below(hot_ctr.size())];
+      return rng.below(meter ? SFU_METERS : SFU_COUNTERS);
+    endfunction
+
+    // An MTR_SET that passes the checks
+    function sfu_desc_t mtr_set(int index, bit fill);
+      int unsigned cir;
+      int unsigned pir;
+      cir = draw_rate();
+      pir = draw_rate();
+      if (pir < cir) begin
+        int unsigned low;
+        low = pir;
+        pir = cir;
+        cir = low;
+      end
+      return sfu_make_mtr_set(
+          index, cir, pir, draw_burst(), draw_burst(), !rng.percent(15), rng.percent(40), fill
+      );
+    endfunction
+
+    // A descriptor that fails one argument check
+    function sfu_desc_t bad_arg(sfu_bad_arg_e kind);
+      sfu_desc_t d;
+      case (kind)
+        BAD_CTR_INDEX: begin
+          d = sfu_make_desc(rng.percent(50) ? SFU_OP_CTR_READ : SFU_OP_CTR_WRITE,
+                            rng.range(SFU_COUNTERS, 65535));
+        end
+        BAD_MTR_INDEX: begin
+          if (rng.percent(50)) d = sfu_make_desc(SFU_OP_MTR_READ, rng.range(SFU_METERS, 65535));
+          else d = mtr_set(rng.range(SFU_METERS, 65535), rng.percent(50));
+        end
+        default: begin
+          d = mtr_set(draw_index(1'b1), rng.percent(50));
+          case (kind)
+            BAD_CIR: begin
+              d.cir = rng.range(SFU_RATE_LIMIT, 32'hFFFF_FFFF);
+              d.pir = d.cir;
+            end
+            BAD_PIR: d.pir = rng.range(SFU_RATE_LIMIT, 32'hFFFF_FFFF);
+            BAD_CBS: d.cbs = rng.range(SFU_BURST_MAX + 1, 32'hFFFF_FFFF);
+            BAD_PBS: d.pbs = rng.range(SFU_BURST_MAX + 1, 32'hFFFF_FFFF);
+            default: begin
+              d.cir = rng.range(1, SFU_RATE_LIMIT - 1);
+              d.pir = rng.below(d.cir);
+            end
+          endcase
+        end
+      endcase
+      return d;
+    endfunction
+
+    function sfu_desc_t next();
+      sfu_desc_t d;
+      bit [63:0] value;
+      case (sfu_op_kind_e'(rng.pick(
+          kind_weight
+      )))
+        OPK_CTR_READ: d = sfu_make_desc(SFU_OP_CTR_READ, draw_index(1'b0));
+        OPK_CTR_READ_CLEAR: begin
+          d = sfu_make_desc(SFU_OP_CTR_READ, draw_index(1'b0));
+          d.clear = 1'b1;
+        end
+        OPK_CTR_WRITE: begin
+          d = sfu_make_desc(SFU_OP_CTR_WRITE, draw_index(1'b0));
+          value = rng.next();
+          d.packets = rng.percent(50) ? value : 64'(value[15:0]);
+          d.bytes = rng.percent(20) ? 64'hFFFF_FFFF_FFFF_F000 + 64'(rng.below(4096)) : rng.next();
+        end
+        OPK_MTR_SET: d = mtr_set(draw_index(1'b1), 1'b0);
+        OPK_MTR_SET_FILL: d = mtr_set(draw_index(1'b1), 1'b1);
+        OPK_MTR_READ: d = sfu_make_desc(SFU_OP_MTR_READ, draw_index(1'b1));
+        OPK_BADCMD: begin
+          d = sfu_make_desc(rng.percent(20) ? 4'd0 : 4'(rng.range(5, 15)), draw_index(1'b0));
+        end
+        default: d = bad_arg(sfu_bad_arg_e'(rng.below(BAD_KINDS)));
+      endcase
+      // Fields the operation does not use hold noise now and then, which must be ignored
+      if (!rng.percent(noise_percent)) return d;
+      if (d.opcode != SFU_OP_CTR_READ) d.clear = 1'(rng.below(2));
+      if (d.opcode != SFU_OP_MTR_SET) begin
+        d.fill = 1'(rng.below(2));
+        d.enable = 1'(rng.below(2));
+        d.aware = 1'(rng.below(2));
+        d.cir = 32'(rng.next());
+        d.pir = 32'(rng.next());
+        d.cbs = 32'(rng.next());
+        d.pbs = 32'(rng.next());
+      end
+      if (d.opcode != SFU_OP_CTR_WRITE) begin
+        d.packets = rng.next();
+        d.bytes   = rng.next();
+      end
+      return d;
+    endfunction
   endclass
 
   // A packet in flight between its accept edge and its result
@@ -1446,6 +1647,7 @@ package dem_sfu_env_pkg;
     longint unsigned cycle;
     longint slot;
     sfu_pkt_t pkt;
+    bit measured;
   } sfu_flight_t;
 
   // Watches the ports at every edge: accept edges to the scoreboard, results
@@ -1479,11 +1681,15 @@ package dem_sfu_env_pkg;
     longint last_request_slot;
     bit check_requests;
 
-    // Accepts over sliding windows of 16 accept edges while measuring
+    // Accepts over sliding windows of 16 accept edges while measuring. The
+    // measure starts at the first packet and ends at measure_limit packets.
     bit measuring;
+    longint unsigned measure_limit;
     longint unsigned measure_cycles;
     longint unsigned measure_accepts;
+    longint unsigned measure_first;
     int window_min;
+    int window_max;
     local bit window_bits[16];
     local int window_sum;
     local int window_fill;
@@ -1500,6 +1706,24 @@ package dem_sfu_env_pkg;
     local bit hist_accept[$];
 
     sfu_flight_t flight[$];
+
+    // Requests not yet explained by a REFRESH or a waiting operation
+    typedef struct {
+      longint request;
+      longint unsigned doorbells;
+    } sfu_suspect_t;
+    localparam longint SUSPECT_WAIT = 256;
+    local sfu_suspect_t suspects[$];
+    local bit flushed;
+
+    // Metered colors and init-time packets counted by the edge at which their
+    // result is sampled, as the CNT registers count them, by stamp
+    localparam int COUNT_HISTORY = 1024;
+    sfu_counts_t counted;
+    local sfu_counts_t count_history[COUNT_HISTORY];
+
+    // Bytes of metered results by color while measuring
+    longint unsigned metered_bytes[4];
 
     function new(virtual dem_sfu_pkt_if vif, virtual dem_sfu_axil_if axil, sfu_clock clock,
                  dem_sfu_scoreboard sb);
@@ -1528,6 +1752,9 @@ package dem_sfu_env_pkg;
     // State that a reset ends
     function void flush();
       flight.delete();
+      suspects.delete();
+      counted = '{default: 0};
+      foreach (count_history[i]) count_history[i] = '{default: 0};
       refresh_due = 1'b0;
       refreshes = 0;
       refresh_drops = 0;
@@ -1547,12 +1774,18 @@ package dem_sfu_env_pkg;
       end
     endfunction
 
-    function void start_measure();
+    function void start_measure(longint unsigned limit = 0);
+      measure_limit = limit;
       measure_cycles = 0;
       measure_accepts = 0;
-      window_min = 1 << 30;
-      window_sum = 0;
-      window_fill = 0;
+      measure_first = 0;
+      latency_min = 1 << 30;
+      latency_max = -1;
+      foreach (metered_bytes[i]) metered_bytes[i] = 0;
+      window_min   = 1 << 30;
+      window_max   = -1;
+      window_sum   = 0;
+      window_fill  = 0;
       window_index = 0;
       foreach (window_bits[i]) window_bits[i] = 1'b0;
       measuring = 1'b1;
@@ -1584,14 +1817,16 @@ package dem_sfu_env_pkg;
         @(posedge vif.clk);
         edge_number = clock.edge_number();
         if (edge_number <= 2) begin
-          if (edge_number == 0) begin
-            if (flight.size() > 0 || refreshes > 0 || refresh_due) flush();
+          if (edge_number == 0 && !flushed) begin
+            flush();
+            flushed = 1'b1;
           end
           if (edge_number == 1) sb.reset_released();
           check_quiet(edge_number);
           if (vif.in_valid === 1'b1) dropped++;
           continue;
         end
+        flushed = 1'b0;
         result();
         accept(edge_number - 3);
       end
@@ -1629,6 +1864,13 @@ package dem_sfu_env_pkg;
                          flight[0].slot
                          ));
           if (cov != null) cov.result(flight[0].pkt, r, flight[0].slot);
+          if (flight[0].slot < longint'(SFU_INIT_LENGTH)) counted.init++;
+          else if (r.metered && r.color == SFU_GREEN) counted.green++;
+          else if (r.metered && r.color == SFU_YELLOW) counted.yellow++;
+          else if (r.metered) counted.red++;
+          if (flight[0].measured && r.metered) begin
+            metered_bytes[r.color] += longint'(flight[0].pkt.length);
+          end
           void'(flight.pop_front());
         end
         sb.output_seen(r);
@@ -1665,7 +1907,7 @@ package dem_sfu_env_pkg;
         p.color = vif.in_color;
         p.tag = vif.in_tag;
         accepted++;
-        flight.push_back('{cycle: clock.sys.cycle, slot: slot, pkt: p});
+        flight.push_back('{cycle: clock.sys.cycle, slot: slot, pkt: p, measured: measuring});
         if (cov != null) cov.packet(p, slot);
       end else begin
         idle_slots++;
@@ -1716,14 +1958,19 @@ package dem_sfu_env_pkg;
                          "sfu_slot_req at stamp %0d without 15 packet cycles free of requests before it",
                          slot - 1
                          ));
-          sfu_log::check(pending && slot - 1 > longint'(SFU_INIT_LENGTH), $sformatf(
-                         "sfu_slot_req at stamp %0d with nothing injectable", slot - 1));
+          sfu_log::check(slot - 1 >= longint'(SFU_INIT_LENGTH), $sformatf(
+                         "sfu_slot_req at stamp %0d during initialisation", slot - 1));
+          if (!pending && sw != null) begin
+            suspects.push_back('{request: slot - 1, doorbells: sw.valid_doorbells});
+          end
         end
         if (!hist_due[1]) requests_unexplained++;
         last_request_slot = slot - 1;
       end else if (check_requests && hist_due[1] && window_packets) begin
         sfu_log::error($sformatf("no sfu_slot_req at stamp %0d with a REFRESH due", slot - 1));
       end
+
+      resolve_suspects(slot);
 
       void'(hist_valid.pop_back());
       void'(hist_req.pop_back());
@@ -1734,7 +1981,8 @@ package dem_sfu_env_pkg;
       hist_due.push_front(refresh_due);
       hist_accept.push_front(1'b1);
 
-      if (measuring) begin
+      if (measuring && (measure_accepts > 0 || valid)) begin
+        if (measure_accepts == 0) measure_first = clock.sys.cycle;
         measure_cycles++;
         if (valid) measure_accepts++;
         window_sum += int'(valid) - int'(window_bits[window_index]);
@@ -1742,6 +1990,36 @@ package dem_sfu_env_pkg;
         window_index = (window_index + 1) % 16;
         if (window_fill < 16) window_fill++;
         if (window_fill == 16 && window_sum < window_min) window_min = window_sum;
+        if (window_fill == 16 && window_sum > window_max) window_max = window_sum;
+        if (measure_limit > 0 && measure_accepts >= measure_limit) measuring = 1'b0;
+      end
+
+      // Counts of the CNT registers after this edge
+      count_history[int'(slot % COUNT_HISTORY)] = counted;
+    endfunction
+
+    // A request with nothing known to wait is explained by a valid doorbell
+    // reported after it whose perform edge was at least 2 edges before the
+    // request's cycle, because the B response reaches the testbench late.
+    // One still unexplained after SUSPECT_WAIT edges is an error.
+    local function void resolve_suspects(longint slot);
+      bit explained;
+      while (suspects.size() > 0) begin
+        explained = 1'b0;
+        for (longint unsigned n = suspects[0].doorbells + 1; n <= sw.valid_doorbells; n++) begin
+          if (sw.recent_edges.exists(n) && sw.recent_edges[n] <= suspects[0].request - 2) begin
+            explained = 1'b1;
+          end
+        end
+        if (explained) begin
+          void'(suspects.pop_front());
+        end else if (slot > suspects[0].request + SUSPECT_WAIT) begin
+          sfu_log::error($sformatf(
+                         "sfu_slot_req at stamp %0d with nothing injectable", suspects[0].request));
+          void'(suspects.pop_front());
+        end else begin
+          break;
+        end
       end
     endfunction
 
@@ -1763,6 +2041,12 @@ package dem_sfu_env_pkg;
         if (free_idle.exists(slot)) free_idle[slot] = 1'b0;
       end
       if (cov != null) cov.op(cpl, slot);
+    endfunction
+
+    // CNT register counts as a read performed in the cycle after the edge
+    // with this stamp returns them, for stamps less than COUNT_HISTORY old
+    function sfu_counts_t counts_at(longint slot);
+      return count_history[int'(slot % COUNT_HISTORY)];
     endfunction
 
     // First idle slot at or after first that no REFRESH took, or -1
@@ -2041,6 +2325,9 @@ package dem_sfu_env_pkg;
       this.name = name;
       max_cycles = 2_000_000;
       wait_for_init = 1'b1;
+      op_gap = 8;
+      ops_stop = 1'b0;
+      ops_busy = 1'b0;
     endfunction
 
     // Plusarg +KEY=n, or the fallback
@@ -2080,6 +2367,35 @@ package dem_sfu_env_pkg;
         $error("TEST %s FAILED: %0d environment errors, %0d scoreboard errors, %0d checks", name,
                sfu_log::errors, env.sb.errors, checks);
       end
+    endtask
+
+    // Rings operations from gen, up to count or until stop_ops, with up to
+    // op_gap cycles between doorbells. Refused doorbells are retried.
+    bit ops_stop;
+    bit ops_busy;
+    int unsigned op_gap;
+    longint unsigned ops_sent;
+
+    task automatic op_traffic(dem_sfu_op_gen gen, longint unsigned count);
+      sfu_desc_t d;
+      bit [1:0] resp;
+      ops_busy = 1'b1;
+      ops_sent = 0;
+      while (!ops_stop && ops_sent < count) begin
+        d = gen.next();
+        d.tag = env.sw.new_tag();
+        env.ring(d, resp);
+        if (resp == AXI_OKAY) ops_sent++;
+        env.wait_cycles(env.rng.below(op_gap + 1));
+      end
+      ops_busy = 1'b0;
+    endtask
+
+    // Ends op_traffic after the doorbell in progress
+    task stop_ops();
+      ops_stop = 1'b1;
+      while (ops_busy) @(posedge env.sys.clk);
+      ops_stop = 1'b0;
     endtask
 
     // Runs an operation and checks its status
