@@ -445,23 +445,23 @@ class dem_sfu_scoreboard;
     return refresh_waiting;
   endfunction
 
-  function void check_final();
-    void'(settle());
-    foreach (valid[i])
-    if (!valid[i].known)
-      error($sformatf(
-            "no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
-            valid[i].desc.tag,
-            valid[i].desc.opcode,
-            valid[i].doorbell[31:0]
-            ));
-    foreach (invalid[i])
+  function void no_completion(sfu_op_t entry);
     error($sformatf(
           "no completion for tag %0d, opcode %0d, doorbell at stamp %0d",
-          invalid[i].desc.tag,
-          invalid[i].desc.opcode,
-          invalid[i].doorbell[31:0]
+          entry.desc.tag,
+          entry.desc.opcode,
+          entry.doorbell[31:0]
           ));
+  endfunction
+
+  function void check_final();
+    void'(settle());
+    foreach (valid[i]) begin
+      if (!valid[i].known) no_completion(valid[i]);
+    end
+    foreach (invalid[i]) begin
+      no_completion(invalid[i]);
+    end
     if (expected.size() != 0)
       error($sformatf(
             "%0d results never seen, the first of stamp %0d", expected.size(), expected[0].stamp));
