@@ -1,0 +1,667 @@
+// Meter pipeline testbench: random slots at the unit's ports, every result
+// checked against a model of the meter arithmetic
+module tb_sfu_mtr;
+  `include "dem_sfu_defs.vh"
+
+  typedef logic [127:0] num_t;
+
+  localparam integer METERS = SFU_MTR_ENTRIES;
+  localparam integer T = SFU_TS_BITS;
+  localparam integer F = SFU_FRAC_BITS;
+
+  // A slot driven at one falling edge is at _w this many falling edges later
+  localparam integer CHECK_DELAY = SFU_STAGE_W - SFU_STAGE_A;
+
+  // Slots of traffic per epoch, and epochs (each begins with reset and sweep)
+  localparam integer DEFAULT_SLOTS = (METERS > 64) ? 40000 : 60000;
+  localparam integer EPOCHS = 3;
+  localparam integer POOL = 6;
+  localparam integer MAX_ERRORS = 20;
+
+  localparam num_t TS_SPAN = num_t'(1) << T;
+  localparam num_t RATE_MAX = (num_t'(1) << SFU_RATE_BITS) - 1;
+  localparam num_t BURST_LIMIT = num_t'(SFU_BURST_MAX);
+  localparam num_t LENGTH_MAX = (num_t'(1) << SFU_LEN_BITS) - 1;
+  localparam num_t TOKEN_SPAN = num_t'(1) << SFU_TOKEN_BITS;
+
+  // Phases of traffic
+  localparam integer PHASE_HOT = 0;
+  localparam integer PHASE_SPREAD = 1;
+  localparam integer PHASE_CONFIG = 2;
+  localparam integer PHASE_GAP = 3;
+  localparam integer PHASE_IDLE = 4;
+
+  // Clock and reset
+  // Reset is asserted just after time 0, so the unit's asynchronous reset
+  // sees an edge whatever order the processes start in.
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  initial #1 rst_n = 1'b0;
+
+  // Unit ports
+  logic mtr_init_en = 1'b0;
+  logic [SFU_MTR_INDEX_BITS-1:0] mtr_init_index = '0;
+  logic [SFU_MTR_OP_BITS-1:0] mtr_a_op = SFU_MTR_OP_NONE;
+  logic [SFU_MTR_INDEX_BITS-1:0] mtr_a_index = '0;
+  logic [SFU_LEN_BITS-1:0] mtr_a_length = '0;
+  logic [SFU_COLOR_BITS-1:0] mtr_a_color = '0;
+  logic [SFU_TS_BITS-1:0] mtr_a_now = '0;
+  logic mtr_a_fill = 1'b0;
+  logic [SFU_CFG_BITS-1:0] mtr_a_cfg = '0;
+  wire mtr_w_metered;
+  wire [SFU_COLOR_BITS-1:0] mtr_w_color;
+  wire [SFU_CFG_BITS-1:0] mtr_w_cfg;
+  wire [SFU_TOKEN_BITS-1:0] mtr_w_tc;
+  wire [SFU_TOKEN_BITS-1:0] mtr_w_tp;
+
+  dem_sfu_mtr u_mtr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mtr_init_en(mtr_init_en),
+      .mtr_init_index(mtr_init_index),
+      .mtr_a_op(mtr_a_op),
+      .mtr_a_index(mtr_a_index),
+      .mtr_a_length(mtr_a_length),
+      .mtr_a_color(mtr_a_color),
+      .mtr_a_now(mtr_a_now),
+      .mtr_a_fill(mtr_a_fill),
+      .mtr_a_cfg(mtr_a_cfg),
+      .mtr_w_metered(mtr_w_metered),
+      .mtr_w_color(mtr_w_color),
+      .mtr_w_cfg(mtr_w_cfg),
+      .mtr_w_tc(mtr_w_tc),
+      .mtr_w_tp(mtr_w_tp)
+  );
+
+  // Model of every meter, in the units of the specification
+  num_t model_cir[METERS];
+  num_t model_pir[METERS];
+  num_t model_cbs[METERS];
+  num_t model_pbs[METERS];
+  bit model_enable[METERS];
+  bit model_aware[METERS];
+  num_t model_tc[METERS];
+  num_t model_tp[METERS];
+  num_t model_ts[METERS];
+  bit model_enabled[METERS];
+
+  // Last touch of each meter, for coverage only
+  longint last_slot[METERS];
+  longint unsigned last_stamp[METERS];
+
+  // Expected result of a slot, due at _w
+  typedef struct packed {
+    longint due;
+    logic [SFU_MTR_OP_BITS-1:0] op;
+    logic [SFU_MTR_INDEX_BITS-1:0] index;
+    logic metered;
+    logic [SFU_COLOR_BITS-1:0] color;
+    logic [SFU_CFG_BITS-1:0] cfg;
+    logic [SFU_TOKEN_BITS-1:0] tc;
+    logic [SFU_TOKEN_BITS-1:0] tp;
+  } expect_t;
+
+  expect_t expect_queue[$];
+
+  // Run state
+  longint falls = 0;
+  longint slots = 0;
+  longint unsigned stamp = 0;
+  integer idle_run = 0;
+  integer seed = 1;
+  integer traffic_slots = DEFAULT_SLOTS;
+  integer pool_index[POOL];
+  integer hot_count = 1;
+  integer hot_index[3];
+  integer phase = PHASE_HOT;
+  integer phase_left = 0;
+  integer touch_percent = 50;
+  logic jump_done = 1'b0;
+
+  // Results and coverage
+  integer checks = 0;
+  integer errors = 0;
+  integer distance_count[1:8];
+  integer color_count[3];
+  integer aware_metered = 0;
+  integer disabled_packets = 0;
+  integer reads = 0;
+  integer refreshes = 0;
+  integer set_fill = 0;
+  integer set_enabling = 0;
+  integer set_refill = 0;
+  integer set_lowered = 0;
+  integer capped = 0;
+  integer over_range = 0;
+  integer over_burst = 0;
+  integer wraps = 0;
+  integer jumps = 0;
+  integer resets = 0;
+
+  // Random draws
+  function automatic longint unsigned draw64();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic longint unsigned draw_below(longint unsigned bound);
+    return draw64() % bound;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Value of up to width bits, spread evenly over its magnitudes
+  function automatic num_t draw_magnitude(int width);
+    int   bits;
+    num_t value;
+    bits  = int'(draw_below(longint'(width) + 1));
+    value = num_t'(draw64()) & ((num_t'(1) << bits) - 1);
+    if (bits > 0) value = value | (num_t'(1) << (bits - 1));
+    return value;
+  endfunction
+
+  function automatic num_t draw_rate();
+    case ($urandom % 10)
+      0: return 0;
+      1: return RATE_MAX;
+      2: return num_t'(draw64()) % (RATE_MAX + 1);
+      default: return draw_magnitude(SFU_RATE_BITS);
+    endcase
+  endfunction
+
+  function automatic num_t draw_burst();
+    case ($urandom % 10)
+      0: return 0;
+      1: return BURST_LIMIT;
+      2: return num_t'(draw64()) % (BURST_LIMIT + 1);
+      default: return draw_magnitude(SFU_BURST_BITS - 1);
+    endcase
+  endfunction
+
+  function automatic num_t draw_length();
+    case ($urandom % 10)
+      0: return 0;
+      1: return LENGTH_MAX;
+      2: return num_t'(draw64()) % (LENGTH_MAX + 1);
+      default: return draw_magnitude(SFU_LEN_BITS);
+    endcase
+  endfunction
+
+  function automatic num_t min_of(num_t left, num_t right);
+    return (left < right) ? left : right;
+  endfunction
+
+  // Configuration word as the unit stores it
+  function automatic logic [SFU_CFG_BITS-1:0] pack_cfg(num_t cir, num_t pir, num_t cbs, num_t pbs,
+                                                       bit enable, bit aware);
+    logic [SFU_CFG_BITS-1:0] word;
+    word = '0;
+    word[SFU_CFG_CIR_LSB+:SFU_RATE_BITS] = cir[SFU_RATE_BITS-1:0];
+    word[SFU_CFG_PIR_LSB+:SFU_RATE_BITS] = pir[SFU_RATE_BITS-1:0];
+    word[SFU_CFG_CBS_LSB+:SFU_BURST_BITS] = cbs[SFU_BURST_BITS-1:0];
+    word[SFU_CFG_PBS_LSB+:SFU_BURST_BITS] = pbs[SFU_BURST_BITS-1:0];
+    word[SFU_CFG_ENABLE_BIT] = enable;
+    word[SFU_CFG_AWARE_BIT] = aware;
+    return word;
+  endfunction
+
+  // Init: every field of configuration and state is zero
+  function automatic void model_clear();
+    for (int meter = 0; meter < METERS; meter++) begin
+      model_cir[meter] = 0;
+      model_pir[meter] = 0;
+      model_cbs[meter] = 0;
+      model_pbs[meter] = 0;
+      model_enable[meter] = 1'b0;
+      model_aware[meter] = 1'b0;
+      model_tc[meter] = 0;
+      model_tp[meter] = 0;
+      model_ts[meter] = 0;
+      model_enabled[meter] = 1'b0;
+      last_slot[meter] = -1;
+      last_stamp[meter] = 0;
+    end
+  endfunction
+
+  // Refill to now at the given rates and bursts
+  function automatic void refill(int meter, num_t now, num_t cir, num_t pir, num_t cbs, num_t pbs,
+                                 output num_t tc1, output num_t tp1);
+    num_t elapsed;
+    num_t gain_c;
+    num_t gain_p;
+    elapsed = (now + TS_SPAN - model_ts[meter]) % TS_SPAN;
+    gain_c  = cir * elapsed;
+    gain_p  = pir * elapsed;
+    if (gain_c >= TOKEN_SPAN || gain_p >= TOKEN_SPAN) over_range++;
+    if (gain_c > (BURST_LIMIT << F) || gain_p > (BURST_LIMIT << F)) over_burst++;
+    tc1 = min_of(model_tc[meter] + gain_c, cbs << F);
+    tp1 = min_of(model_tp[meter] + gain_p, pbs << F);
+    if (model_tc[meter] + gain_c > (cbs << F)) capped++;
+  endfunction
+
+  // One slot applied to the model, in slot order
+  function automatic expect_t model_apply(
+      logic [SFU_MTR_OP_BITS-1:0] op, int meter, num_t length, logic [SFU_COLOR_BITS-1:0] color,
+      num_t now, bit fill, num_t cir, num_t pir, num_t cbs, num_t pbs, bit enable, bit aware);
+    expect_t result;
+    num_t tc1;
+    num_t tp1;
+    num_t need;
+    bit red;
+    bit yellow;
+    result = '0;
+    result.op = op;
+    result.index = meter[SFU_MTR_INDEX_BITS-1:0];
+    case (op)
+      SFU_MTR_OP_PACKET: begin
+        refill(meter, now, model_cir[meter], model_pir[meter], model_cbs[meter], model_pbs[meter],
+               tc1, tp1);
+        if (model_enable[meter]) begin
+          need = length << F;
+          red = (tp1 < need) || (model_aware[meter] && (color == 2 || color == 3));
+          yellow = !red && ((tc1 < need) || (model_aware[meter] && color == 1));
+          result.metered = 1'b1;
+          if (red) begin
+            result.color = SFU_RED;
+          end else if (yellow) begin
+            result.color = SFU_YELLOW;
+            tp1 = tp1 - need;
+          end else begin
+            result.color = SFU_GREEN;
+            tc1 = tc1 - need;
+            tp1 = tp1 - need;
+          end
+          color_count[result.color]++;
+          if (model_aware[meter]) aware_metered++;
+        end else begin
+          disabled_packets++;
+        end
+        model_tc[meter] = tc1;
+        model_tp[meter] = tp1;
+      end
+      SFU_MTR_OP_REFRESH, SFU_MTR_OP_READ: begin
+        refill(meter, now, model_cir[meter], model_pir[meter], model_cbs[meter], model_pbs[meter],
+               tc1, tp1);
+        model_tc[meter] = tc1;
+        model_tp[meter] = tp1;
+        if (op == SFU_MTR_OP_READ) begin
+          result.cfg = pack_cfg(
+              model_cir[meter],
+              model_pir[meter],
+              model_cbs[meter],
+              model_pbs[meter],
+              model_enable[meter],
+              model_aware[meter]
+          );
+          result.tc = tc1[SFU_TOKEN_BITS-1:0];
+          result.tp = tp1[SFU_TOKEN_BITS-1:0];
+          reads++;
+        end else begin
+          refreshes++;
+        end
+      end
+      SFU_MTR_OP_SET: begin
+        model_cir[meter] = cir;
+        model_pir[meter] = pir;
+        model_cbs[meter] = cbs;
+        model_pbs[meter] = pbs;
+        model_enable[meter] = enable;
+        model_aware[meter] = aware;
+        if (fill || (enable && !model_enabled[meter])) begin
+          if (fill) set_fill++;
+          else set_enabling++;
+          model_tc[meter] = cbs << F;
+          model_tp[meter] = pbs << F;
+        end else begin
+          if (model_tc[meter] > (cbs << F) || model_tp[meter] > (pbs << F)) set_lowered++;
+          refill(meter, now, cir, pir, cbs, pbs, tc1, tp1);
+          model_tc[meter] = tc1;
+          model_tp[meter] = tp1;
+          set_refill++;
+        end
+        model_enabled[meter] = enable;
+      end
+      default: ;
+    endcase
+    if (op != SFU_MTR_OP_NONE) begin
+      model_ts[meter] = now;
+    end
+    return result;
+  endfunction
+
+  // Checks at _w
+  task automatic check_outputs();
+    expect_t want;
+    bit due;
+    due = (expect_queue.size() > 0) && (expect_queue[0].due == falls);
+    if (due) begin
+      want = expect_queue.pop_front();
+    end else begin
+      want = '0;
+    end
+    if (expect_queue.size() > 0 && expect_queue[0].due < falls) begin
+      report_error($sformatf("expected result of edge %0d lost", expect_queue[0].due));
+      void'(expect_queue.pop_front());
+    end
+    checks++;
+    if (mtr_w_metered !== want.metered) begin
+      report_error($sformatf(
+                   "op %0d meter %0d: metered %b, expected %b",
+                   want.op,
+                   want.index,
+                   mtr_w_metered,
+                   want.metered
+                   ));
+    end else if (want.metered && mtr_w_color !== want.color) begin
+      report_error(
+          $sformatf(
+          "op %0d meter %0d: color %0d, expected %0d", want.op, want.index, mtr_w_color, want.color
+          ));
+    end
+    if (due && want.op == SFU_MTR_OP_READ) begin
+      checks++;
+      if (mtr_w_cfg !== want.cfg) begin
+        report_error(
+            $sformatf(
+            "READ meter %0d: configuration %h, expected %h", want.index, mtr_w_cfg, want.cfg));
+      end
+      if (mtr_w_tc !== want.tc || mtr_w_tp !== want.tp) begin
+        report_error($sformatf(
+                     "READ meter %0d: Tc %0d Tp %0d, expected %0d %0d",
+                     want.index,
+                     mtr_w_tc,
+                     mtr_w_tp,
+                     want.tc,
+                     want.tp
+                     ));
+      end
+    end
+  endtask
+
+  task automatic report_error(string text);
+    errors++;
+    $error("edge %0d: %s", falls, text);
+    if (errors >= MAX_ERRORS) begin
+      $display("TEST sfu_mtr FAILED: %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  // Empty slot, its fields noise
+  task automatic drive_none();
+    mtr_a_op = SFU_MTR_OP_NONE;
+    mtr_a_index = SFU_MTR_INDEX_BITS'($urandom);
+    mtr_a_length = SFU_LEN_BITS'($urandom);
+    mtr_a_color = SFU_COLOR_BITS'($urandom);
+    mtr_a_fill = 1'($urandom);
+    mtr_a_cfg = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
+  endtask
+
+  // One falling edge: check the slot at _w, then present an empty slot
+  task automatic fall();
+    @(negedge clk);
+    falls++;
+    check_outputs();
+    mtr_init_en = 1'b0;
+    drive_none();
+  endtask
+
+  // Reset, held for a few cycles. Slots in flight are dropped with it.
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    expect_queue.delete();
+    repeat (2 + $urandom % 4) fall();
+    rst_n = 1'b1;
+  endtask
+
+  // Init sweep at stamps 0 to M - 1, which a reset may cut short
+  task automatic init_sweep(bit may_cut);
+    int cut;
+    cut = (may_cut && chance(50)) ? int'(draw_below(longint'(METERS))) : METERS;
+    model_clear();
+    stamp = 0;
+    for (int meter = 0; meter < METERS; meter++) begin
+      fall();
+      if (meter == cut) begin
+        apply_reset();
+        resets++;
+        fall();
+        meter = 0;
+        cut   = METERS;
+        stamp = 0;
+      end
+      mtr_init_en = 1'b1;
+      mtr_init_index = SFU_MTR_INDEX_BITS'(meter);
+      mtr_a_now = stamp[T-1:0];
+      stamp++;
+    end
+  endtask
+
+  // Meters that traffic is drawn from: both ends and a few others
+  task automatic pick_pool();
+    for (int entry = 0; entry < POOL; entry++) begin
+      if (METERS <= POOL) pool_index[entry] = entry % METERS;
+      else if (entry == 0) pool_index[entry] = 0;
+      else if (entry == 1) pool_index[entry] = METERS - 1;
+      else pool_index[entry] = int'(draw_below(longint'(METERS)));
+    end
+  endtask
+
+  task automatic next_phase();
+    int weight;
+    weight = $urandom % 100;
+    phase = (weight < 35) ? PHASE_HOT : (weight < 50) ? PHASE_SPREAD :
+        (weight < 70) ? PHASE_CONFIG : (weight < 90) ? PHASE_GAP : PHASE_IDLE;
+    hot_count = 1 + $urandom % 3;
+    for (int entry = 0; entry < 3; entry++) begin
+      hot_index[entry] = pool_index[$urandom%POOL];
+    end
+    touch_percent = 25 + $urandom % 76;
+    jump_done = 1'b0;
+    case (phase)
+      PHASE_GAP: phase_left = 8 + $urandom % 8;
+      // A meter left alone for 2^T cycles or more refills short
+      PHASE_IDLE: phase_left = (T <= 10) ? int'(TS_SPAN) + $urandom % 64 : 8 + $urandom % 64;
+      default: phase_left = 50 + $urandom % 400;
+    endcase
+  endtask
+
+  // Time skipped while the pipe is empty. The unit cannot tell it from as
+  // many empty slots, and it reaches elapsed times that saturate the refill
+  // products at every size and wraps the timestamp.
+  function automatic longint unsigned draw_jump();
+    case ($urandom % 4)
+      0: return draw_below(64'd4096);
+      1: return longint'(TS_SPAN) * (1 + draw_below(64'd3)) + draw_below(64'd1024);
+      default: return longint'(draw_magnitude(T + 2));
+    endcase
+  endfunction
+
+  // Next slot of the traffic
+  task automatic next_slot(bit first);
+    logic [SFU_MTR_OP_BITS-1:0] op;
+    int meter;
+    int weight;
+    num_t length;
+    logic [SFU_COLOR_BITS-1:0] color;
+    bit fill;
+    num_t cir;
+    num_t pir;
+    num_t cbs;
+    num_t pbs;
+    num_t swap;
+    bit enable;
+    bit aware;
+    num_t now;
+    bit busy;
+    longint distance;
+    expect_t result;
+
+    if (phase_left == 0) next_phase();
+    phase_left--;
+
+    // Skip ahead once the pipe has drained
+    if (phase == PHASE_GAP && idle_run >= CHECK_DELAY && !jump_done) begin
+      stamp = stamp + draw_jump();
+      jump_done = 1'b1;
+      jumps++;
+    end
+
+    op = SFU_MTR_OP_NONE;
+    meter = 0;
+    busy = (phase == PHASE_HOT) || (phase == PHASE_SPREAD) || (phase == PHASE_CONFIG);
+    if (first || (busy && chance(touch_percent))) begin
+      weight = $urandom % 100;
+      if (phase == PHASE_CONFIG) begin
+        op = (weight < 40) ? SFU_MTR_OP_SET : (weight < 65) ? SFU_MTR_OP_READ :
+            (weight < 75) ? SFU_MTR_OP_REFRESH : SFU_MTR_OP_PACKET;
+      end else begin
+        op = (weight < 6) ? SFU_MTR_OP_SET : (weight < 14) ? SFU_MTR_OP_READ :
+            (weight < 22) ? SFU_MTR_OP_REFRESH : SFU_MTR_OP_PACKET;
+      end
+      meter = (phase == PHASE_SPREAD) ? int'(draw_below(longint'(METERS))) :
+          hot_index[$urandom%hot_count];
+    end
+
+    length = draw_length();
+    color = SFU_COLOR_BITS'($urandom);
+    fill = chance(25);
+    cir = draw_rate();
+    pir = draw_rate();
+    if (pir < cir) begin
+      swap = pir;
+      pir  = cir;
+      cir  = swap;
+    end
+    cbs = draw_burst();
+    pbs = draw_burst();
+    enable = chance(80);
+    aware = chance(40);
+    now = num_t'(stamp) % TS_SPAN;
+
+    // Coverage of distances and wraps
+    if (op != SFU_MTR_OP_NONE) begin
+      if (last_slot[meter] >= 0) begin
+        distance = slots - last_slot[meter];
+        distance_count[(distance>=8)?8 : int'(distance)]++;
+        if (stamp - last_stamp[meter] >= longint'(TS_SPAN)) wraps++;
+      end
+      last_slot[meter] = slots;
+      last_stamp[meter] = stamp;
+      idle_run = 0;
+    end else begin
+      idle_run++;
+    end
+
+    result = model_apply(op, meter, length, color, now, fill, cir, pir, cbs, pbs, enable, aware);
+    result.due = falls + longint'(CHECK_DELAY);
+    if (op != SFU_MTR_OP_NONE) expect_queue.push_back(result);
+
+    mtr_a_op = op;
+    mtr_a_index = SFU_MTR_INDEX_BITS'(meter);
+    mtr_a_length = length[SFU_LEN_BITS-1:0];
+    mtr_a_color = color;
+    mtr_a_now = now[T-1:0];
+    mtr_a_fill = fill;
+    mtr_a_cfg = pack_cfg(cir, pir, cbs, pbs, enable, aware);
+    if (op != SFU_MTR_OP_SET) drive_noise();
+    if (op == SFU_MTR_OP_NONE) mtr_a_index = SFU_MTR_INDEX_BITS'($urandom);
+    slots++;
+    stamp++;
+  endtask
+
+  // Arguments a slot does not use carry noise
+  task automatic drive_noise();
+    mtr_a_fill = 1'($urandom);
+    mtr_a_cfg  = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
+  endtask
+
+  // Traffic of one epoch, which may end in a reset
+  task automatic traffic(bit may_reset);
+    int reset_at;
+    reset_at = may_reset ? int'(draw_below(longint'(traffic_slots))) : -1;
+    pick_pool();
+    phase = PHASE_CONFIG;
+    phase_left = 200;
+    hot_count = 3;
+    for (int entry = 0; entry < 3; entry++) begin
+      hot_index[entry] = pool_index[entry];
+    end
+    touch_percent = 90;
+    idle_run = 0;
+    for (int slot = 0; slot < traffic_slots; slot++) begin
+      fall();
+      if (slot == reset_at) begin
+        apply_reset();
+        resets++;
+        return;
+      end
+      next_slot(slot == 0);
+    end
+  endtask
+
+  // Coverage goals of a run
+  task automatic check_goal(string name, int count, int goal);
+    $display("  %s: %0d", name, count);
+    if (count < goal) begin
+      errors++;
+      $error("coverage goal missed: %s is %0d, below %0d", name, count, goal);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("SLOTS=%d", traffic_slots)) traffic_slots = DEFAULT_SLOTS;
+    void'($urandom(seed));
+    for (int distance = 1; distance <= 8; distance++) distance_count[distance] = 0;
+    for (int index = 0; index < 3; index++) color_count[index] = 0;
+    $display("tb_sfu_mtr: %0d meters, T %0d, F %0d, seed %0d, %0d slots per epoch", METERS, T, F,
+             seed, traffic_slots);
+
+    repeat (3) fall();
+    rst_n = 1'b1;
+    for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+      init_sweep(epoch > 0);
+      traffic(epoch < EPOCHS - 1);
+    end
+    repeat (CHECK_DELAY + 2) fall();
+    if (expect_queue.size() != 0) begin
+      report_error($sformatf("%0d results never checked", expect_queue.size()));
+    end
+
+    $display("tb_sfu_mtr: %0d slots, %0d checks, %0d errors", slots, checks, errors);
+    for (int distance = 1; distance <= 7; distance++) begin
+      check_goal($sformatf("distance %0d", distance), distance_count[distance], 10);
+    end
+    check_goal("green", color_count[SFU_GREEN], 10);
+    check_goal("yellow", color_count[SFU_YELLOW], 10);
+    check_goal("red", color_count[SFU_RED], 10);
+    check_goal("color-aware metered", aware_metered, 10);
+    check_goal("packets on disabled meters", disabled_packets, 10);
+    check_goal("READ", reads, 10);
+    check_goal("REFRESH", refreshes, 10);
+    check_goal("SET with fill", set_fill, 3);
+    check_goal("SET enabling", set_enabling, 3);
+    check_goal("SET refill", set_refill, 3);
+    check_goal("SET below tokens", set_lowered, 3);
+    check_goal("refill at burst", capped, 10);
+    // Only at sizes where one refill can reach that far
+    if (RATE_MAX * (TS_SPAN - 1) > (BURST_LIMIT << F)) begin
+      check_goal("product past largest burst", over_burst, 3);
+    end
+    if (RATE_MAX * (TS_SPAN - 1) >= TOKEN_SPAN) check_goal("product past tokens", over_range, 3);
+    check_goal("timestamp wraps", wraps, 3);
+    check_goal("time jumps", jumps, 3);
+    check_goal("resets", resets, 1);
+    if (errors == 0) begin
+      $display("TEST sfu_mtr PASSED");
+    end else begin
+      $display("TEST sfu_mtr FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
