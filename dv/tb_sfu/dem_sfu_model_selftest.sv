@@ -664,6 +664,8 @@ module dem_sfu_model_selftest;
   task automatic scoreboard_reset();
     sfu_desc_t write;
     sfu_desc_t set;
+    sfu_pkt_t p;
+    longint unsigned checked;
     write = ctr_write(2, 100, 100);
     set   = mtr_set(3, 0, 0, 0, 0, 1, 0, 1);
 
@@ -690,18 +692,28 @@ module dem_sfu_model_selftest;
     expect_value("reset counter", sb.model.packets_of(2), 1);
     expect_value("reset REFRESH late", sb.model.meter_of(0).ts, sfu_ts_t'(I + 1));
 
-    // An MTR_SET that lost its completion leaves the packets after it unchecked
+    // An MTR_SET that lost its completion leaves the packets on its meter
+    // unchecked and no others
     sb.doorbell(set, 32'(stamp_next - 1));
     sb_idle(2);
-    for (int k = 0; k < 12; k++) sb_count(3, 1, SFU_GREEN);
-    outputs.delete();
-    output_due.delete();
+    for (int k = 0; k < 6; k++) begin
+      sb_count(3, 1, SFU_GREEN);
+      p = packet(32'(stamp_next), 0, 0, 1, 3, 1, SFU_YELLOW);
+      sb_cycle(1, p, result(SFU_YELLOW, p.tag, 0, 0));
+    end
+    sb_count(4, 1, SFU_GREEN);
+    p = packet(32'(stamp_next), 0, 0, 1, 5, 1, SFU_YELLOW);
+    sb_cycle(1, p, result(SFU_RED, p.tag, 0, 0));
+    sb_flush();
+    checked  = sb.packets_checked;
+    sb.quiet = 1;
     sb.reset_released();
     stamp_next = 0;
-    expect_value("reset after MTR_SET errors", sb.errors, 0);
-    expect_value("reset after MTR_SET unchecked", sb.unchecked, 12);
+    expect_value("reset after MTR_SET checked", sb.packets_checked - checked, 6 + 2);
+    expect_value("reset after MTR_SET unchecked", sb.unchecked, 6);
+    expect_value("reset after MTR_SET fault on meter 5", sb.errors, 1);
     sb.check_final();
-    expect_value("after reset errors", sb.errors, 0);
+    expect_value("after reset errors", sb.errors, 1);
   endtask
 
   // Faults the scoreboard must find, one in each case

@@ -120,28 +120,57 @@ class dem_sfu_scoreboard;
   // at the reset have no result, and everything else starts again.
   function void reset_released();
     void'(settle_all(1));
-
-    // A counter operation changes no result, so one whose completion the
-    // reset lost does not hold back the packets after it
-    while (queued_packets != 0 && known_ops == 0 && valid.size() != 0 &&
-           valid[0].desc.opcode inside {SFU_OP_CTR_READ, SFU_OP_CTR_WRITE}) begin
-      void'(valid.pop_front());
-      void'(settle_all(1));
-    end
-
-    if (queued_packets != 0) begin
-      unchecked += longint'(queued_packets);
-      $warning("dem_sfu_scoreboard: %0d packets before the reset left unchecked, %s",
-               queued_packets, "because an operation in flight lost its completion");
-    end else if (observed.size() != 0) begin
+    if (queued_packets != 0) apply_uncertain();
+    else if (observed.size() != 0)
       error($sformatf("%0d results seen with no packet for them", observed.size()));
-    end
     foreach (expected[i]) begin
       if (number_of(expected[i].stamp) < next_number - longint'(SFU_LATENCY) - 2)
         error($sformatf("no result for the packet of stamp %0d before the reset", expected[i].stamp
               ));
     end
     clear();
+  endfunction
+
+  // Operations whose completion the reset lost may or may not have run. A
+  // counter operation changes no result and a meter operation only those on
+  // its meter, so we apply the slots without them and leave only the packets
+  // on those meters unchecked.
+  function void apply_uncertain();
+    bit uncertain[int];
+    sfu_slot_t slot;
+    longint unsigned skipped;
+    foreach (valid[i]) begin
+      if (valid[i].desc.opcode inside {SFU_OP_MTR_SET, SFU_OP_MTR_READ})
+        uncertain[int'(valid[i].desc.index)] = 1;
+    end
+    valid.delete();
+    known_ops = 0;
+    skipped   = 0;
+
+    while (slots.size() != 0) begin
+      slot = slots.pop_front();
+      if (slot.kind == SFU_SLOT_REFRESH) begin
+        model.refresh(slot.packet.stamp, slot.meter);
+        refreshes_checked++;
+      end else if (slot.kind == SFU_SLOT_PACKET) begin
+        queued_packets--;
+        if (slot.packet.mtr_en && uncertain.exists(int'(slot.packet.mtr_index))) begin
+          skipped++;
+          void'(model.packet(slot.packet, slot.number < INIT_LENGTH));
+          if (observed.size() != 0) void'(observed.pop_front());
+        end else begin
+          apply_packet(slot.packet, slot.number < INIT_LENGTH);
+        end
+      end
+    end
+
+    if (skipped != 0) begin
+      unchecked += skipped;
+      $warning("dem_sfu_scoreboard: %0d packets before the reset left unchecked, %s", skipped,
+               "because an operation on their meter lost its completion");
+    end
+    if (observed.size() != 0)
+      error($sformatf("%0d results seen with no packet for them", observed.size()));
   endfunction
 
   // Every accept edge in order, valid low for an idle input cycle
