@@ -208,9 +208,10 @@ for a packet sampled before a reset.
 Packets
 -------
 
-A packet sampled with stamp *s* is an init-time packet if *s* is below the
-init length (the larger of C and M, see Reset and initialisation), and a
-normal packet otherwise.
+A packet is an init-time packet if it is sampled before initialisation
+ends, which is at the accept edges with stamps 0 to I - 1 after a reset (I
+is the init length, the larger of C and M, see Reset and initialisation).
+Every later packet is a normal packet, also after the stamp wraps.
 
 A normal packet with ``sfu_in_ctr_en`` high adds 1 to the packet count and
 its length to the byte count of counter ``sfu_in_ctr_index``, both modulo
@@ -439,13 +440,14 @@ Refresh
 ~~~~~~~
 
 A refresh walk keeps every meter's timestamp less than 2^T cycles old. At
-every accept edge after initialisation whose stamp is a multiple of P, a
-REFRESH falls due. A due REFRESH takes the slot of the first idle input
+every accept edge after initialisation (stamp I or later, also after the
+stamp wraps) whose stamp is a multiple of P, a REFRESH falls due. A due REFRESH takes the slot of the first idle input
 cycle at or after the edge at which it fell due, ahead of any software
 operation. A REFRESH touches meter *k* mod M, where *k* counts the
-REFRESHes run since reset, starting at 0. If a REFRESH falls due while the
-previous one is still waiting, the new one is dropped and counted in
-CNT_REFRESH_DROP, and the waiting one keeps its meter.
+REFRESHes run since reset, starting at 0. If a REFRESH falls due at an edge
+while the previous one is still waiting from an earlier edge, the new one is
+dropped and counted in CNT_REFRESH_DROP, even when that edge is idle and the
+waiting one takes its slot. The waiting one keeps its meter.
 
 A REFRESH refills its meter as under Refill, with no debit, and has no
 completion. A refresh made in time changes no later color, because refills
