@@ -110,6 +110,9 @@ module dem_ram_tp_macro #(
   reg [ADDR_BITS-1:0] ram_write_addr;
   reg [WIDTH-1:0] ram_write_word;
 
+  // The wrapper has no reset, so at power-up the held write may be taken as
+  // pending for one edge and store a random word. The stage's init sweep
+  // rewrites every word after reset, which covers it.
   always @(posedge clk) begin
     ram_write_pending <= ram_wr_en;
     if (ram_wr_en) begin
