@@ -4,6 +4,12 @@ BUILD := build
 BUILDS := flow host
 TOP := dem_top
 
+# Stateful stage: its own file list and top
+SFU_TOP := dem_sfu_top
+SFU_LIST := rtl/sfu.f
+SFU_CHECKERS := dv/sva/dem_sfu_top_sva.sv dv/sva/dem_sfu_ctr_sva.sv dv/sva/dem_sfu_mtr_sva.sv \
+  dv/sva/dem_sfu_cmd_sva.sv dv/sva/dem_ram_tp_sva.sv
+
 VERILATOR_WAIVERS := lint/verilator.vlt
 
 # Simulation models of the PDK memory macros, used only in the synthesis view
@@ -15,13 +21,14 @@ include tools/pnr.mk
 
 # Test fragments of the testbench
 DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk \
-  dv/coverage/coverage.mk dv/formal/formal.mk dv/gls/gls.mk dv/tests/soak.mk
+  dv/coverage/coverage.mk dv/formal/formal.mk dv/gls/gls.mk dv/tests/soak.mk \
+  dv/tests/sfu_tests.mk dv/tb_sfu/sfu_model.mk dv/tb_sfu_mtr/sfu_mtr.mk dv/tb_ram_tp/ram_tp.mk
 TEST_TARGETS :=
 .DEFAULT_GOAL := all
 include $(DV_FRAGMENTS)
 
 .PHONY: all ci check-tools lint elab test clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) lint-sfu elab-sfu
 
 all: ci
 
@@ -40,7 +47,7 @@ check-tools:
 
 # Lint: the RTL of each build as Verilog-2005, in its simulation view and in its
 # synthesis view with the macro models, then with the top's checker
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-sfu
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only --quiet-stats -Wall $(VERILATOR_WAIVERS) -f rtl/$*.f \
@@ -55,8 +62,29 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(SLANG) -q --map-keyword-version '1364-2005+$(CURDIR)/rtl/*.v' -Wextra -Werror \
 	  -f rtl/$*.f dv/sva/dem_top_sva.sv --top $(TOP)
 
+# The stateful stage at full size as above, and at the formal size
+lint-sfu:
+	$(VERILATOR) --lint-only --quiet-stats -Wall $(VERILATOR_WAIVERS) -f $(SFU_LIST) \
+	  --top-module $(SFU_TOP)
+	$(SLANG) -q --std 1364-2005 -Wextra -Werror -f $(SFU_LIST) --top $(SFU_TOP)
+	$(VERILATOR) --lint-only --quiet-stats -Wall -DSYNTHESIS $(VERILATOR_WAIVERS) -f $(SFU_LIST) \
+	  $(MACRO_MODELS) --top-module $(SFU_TOP)
+	$(SLANG) -q --std 1364-2005 -Wextra -Werror -DSYNTHESIS -f $(SFU_LIST) $(MACRO_MODELS) \
+	  --top $(SFU_TOP)
+	$(VERILATOR) --lint-only --quiet-stats -Wall -DDEM_SIZE_FORMAL $(VERILATOR_WAIVERS) \
+	  -f $(SFU_LIST) --top-module $(SFU_TOP)
+	$(SLANG) -q --std 1364-2005 -Wextra -Werror -DDEM_SIZE_FORMAL -f $(SFU_LIST) --top $(SFU_TOP)
+	$(VERILATOR) --lint-only --quiet-stats -Wall $(VERILATOR_WAIVERS) -f $(SFU_LIST) \
+	  $(SFU_CHECKERS) --top-module $(SFU_TOP)
+	$(SLANG) -q --map-keyword-version '1364-2005+$(CURDIR)/rtl/*.v' -Wextra -Werror \
+	  -f $(SFU_LIST) $(SFU_CHECKERS) --top $(SFU_TOP)
+
 # Elaboration in synthesis
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-sfu
+
+elab-sfu:
+	@echo "synthesis lint $(SFU_LIST)"
+	@$(call synth_lint,$(SFU_LIST),$(SFU_TOP),$(BUILD)/elab/sfu.log,$(MACRO_MODELS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "synthesis lint rtl/$*.f"
