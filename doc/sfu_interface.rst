@@ -468,7 +468,8 @@ when both of these hold:
 * in cycle *t* - 1, a REFRESH was due or a software operation was in the
   issue register;
 * in cycles *t* - 15 to *t* - 1, ``sfu_slot_req`` was low and every input
-  cycle held a packet (``sfu_in_valid`` high).
+  cycle held a packet (``sfu_in_valid`` high). Cycles before edge 3 count as
+  idle input cycles.
 
 So there is at most one request in any 16 cycles, counted from the last
 request or the last idle input cycle, whichever is later, and none while
@@ -477,6 +478,11 @@ full or with only invalid operations queued. A head that honors every
 request gives up at most one cycle in 16. Idle cycles made upstream for
 other reasons serve the stage just as well. Software progress depends on
 idle input cycles: with none, no operation runs.
+
+At the narrow timestamp and formal sizes P is 8 cycles, shorter than the
+request gap. There a REFRESH is due at nearly every requested idle cycle and
+takes it, so software operations run only in idle cycles made upstream for
+other reasons. Tests at those sizes make such cycles.
 
 Register map
 ------------
@@ -519,7 +525,8 @@ CPL_POP acts whatever its strobes.
      - STATUS
      - RO
      - 0
-     - [0] initialisation done, [1] REFRESH due, [31:16] meter of the
+     - [0] initialisation done, [1] a REFRESH is waiting or falls due at
+       the edge that ends the read's perform cycle, [31:16] meter of the
        next REFRESH
    * - 0x014
      - LEVELS
