@@ -145,7 +145,7 @@ module dem_sfu_top_sva (
   reg [SFU_STAMP_BITS-1:0] edge_stamp;
   reg init_over;
   reg [COUNT_BITS-1:0] quiet;
-  reg [COUNT_BITS-1:0] age;
+  reg accepting;
   reg offered_last;
   reg waiting_last;
   reg [SFU_KIND_BITS-1:0] offer_kind_last;
@@ -352,12 +352,12 @@ module dem_sfu_top_sva (
     end
   end
 
-  // Cycles since the last slot request or idle input cycle, cycles since
-  // reset, both up to QUIET_MAX, and the offer of the cycle before
+  // Cycles since the last slot request or idle input cycle up to QUIET_MAX,
+  // the first accept edge seen, and the offer of the cycle before
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet <= {COUNT_BITS{1'b0}};
-      age <= {COUNT_BITS{1'b0}};
+      accepting <= 1'b0;
       offered_last <= 1'b0;
       waiting_last <= 1'b0;
     end else begin
@@ -368,9 +368,7 @@ module dem_sfu_top_sva (
       end else if (quiet != QUIET_MAX) begin
         quiet <= quiet + 1'b1;
       end
-      if (age != QUIET_MAX) begin
-        age <= age + 1'b1;
-      end
+      accepting <= 1'b1;
     end
   end
 
@@ -519,7 +517,7 @@ module dem_sfu_top_sva (
   else $error("MTR_SET slot with a configuration other than offered");
 
   a_slot_now :
-  assert property (@(posedge clk) disable iff (checks_off) age != 0 |-> mtr_a_now == due_now_a)
+  assert property (@(posedge clk) disable iff (checks_off) accepting |-> mtr_a_now == due_now_a)
   else $error("slot time %0d, %0d due", $sampled(mtr_a_now), $sampled(due_now_a));
 
   // Fixed latency, in order, tag returned
@@ -584,8 +582,8 @@ module dem_sfu_top_sva (
   else $error("completion without a software operation");
 
   // Slot requests: at most one in SFU_SLOT_GAP cycles, counted from the last
-  // request or idle input cycle, and only for an offered operation. Once the
-  // whole window lies after reset, a request is due exactly when both hold.
+  // request or idle input cycle, and only for an offered operation. The
+  // cycles in reset count as idle, so a request is due exactly when both hold.
   a_slot_req_offered :
   assert property (@(posedge clk) disable iff (checks_off) sfu_slot_req |-> offered_last)
   else $error("slot request with nothing offered");
@@ -597,7 +595,7 @@ module dem_sfu_top_sva (
 
   a_slot_req_due :
   assert property (@(posedge clk) disable iff (checks_off)
-      age == QUIET_MAX |-> sfu_slot_req == (offered_last && quiet == QUIET_MAX))
+      sfu_slot_req == (offered_last && quiet == QUIET_MAX))
   else $error("slot request %0d after %0d quiet cycles", $sampled(sfu_slot_req), $sampled(quiet));
 
   // AXI4-Lite responses
