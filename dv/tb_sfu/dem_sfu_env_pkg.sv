@@ -1822,7 +1822,10 @@ package dem_sfu_env_pkg;
             flushed = 1'b1;
           end
           if (edge_number == 1) sb.reset_released();
-          check_quiet(edge_number);
+          // From a random start state the synchronised reset may already be
+          // low at time 0, with no falling edge, so the logic behind it only
+          // resets at the first clock edge
+          if (clock.sys.cycle > 0) check_quiet(edge_number);
           if (vif.in_valid === 1'b1) dropped++;
           continue;
         end
@@ -1943,16 +1946,17 @@ package dem_sfu_env_pkg;
       // Slot request: the 15 input cycles before the request's cycle held
       // packets with no request (exact), and a REFRESH was due or a valid
       // operation was rung and not yet answered (allowed). A due REFRESH
-      // after 15 such cycles must raise it.
+      // after 15 such cycles must raise it. A REFRESH that falls due at the
+      // edge ending the cycle before the request counts as due in that cycle.
       window_packets = 1'b1;
       for (int i = 0; i < 15; i++) begin
         if (!hist_accept[i] || !hist_valid[i] || hist_req[i]) window_packets = 1'b0;
       end
       sw_waiting = (sw != null && poller != null) ? sw.valid_doorbells - poller.valid_count : 0;
-      pending = hist_due[1] || sw_waiting > 0;
+      pending = hist_due[0] || sw_waiting > 0;
       if (request) begin
         requests++;
-        if (cov != null) cov.request(hist_due[1], sw_waiting > 0);
+        if (cov != null) cov.request(hist_due[0], sw_waiting > 0);
         if (check_requests) begin
           sfu_log::check(window_packets, $sformatf(
                          "sfu_slot_req at stamp %0d without 15 packet cycles free of requests before it",
@@ -1964,9 +1968,9 @@ package dem_sfu_env_pkg;
             suspects.push_back('{request: slot - 1, doorbells: sw.valid_doorbells});
           end
         end
-        if (!hist_due[1]) requests_unexplained++;
+        if (!hist_due[0]) requests_unexplained++;
         last_request_slot = slot - 1;
-      end else if (check_requests && hist_due[1] && window_packets) begin
+      end else if (check_requests && hist_due[0] && window_packets) begin
         sfu_log::error($sformatf("no sfu_slot_req at stamp %0d with a REFRESH due", slot - 1));
       end
 
@@ -1995,7 +1999,7 @@ package dem_sfu_env_pkg;
       end
 
       // Counts of the CNT registers after this edge
-      count_history[int'(slot % COUNT_HISTORY)] = counted;
+      count_history[int'(slot%longint'(COUNT_HISTORY))] = counted;
     endfunction
 
     // A request with nothing known to wait is explained by a valid doorbell
@@ -2046,7 +2050,7 @@ package dem_sfu_env_pkg;
     // CNT register counts as a read performed in the cycle after the edge
     // with this stamp returns them, for stamps less than COUNT_HISTORY old
     function sfu_counts_t counts_at(longint slot);
-      return count_history[int'(slot % COUNT_HISTORY)];
+      return count_history[int'(slot%longint'(COUNT_HISTORY))];
     endfunction
 
     // First idle slot at or after first that no REFRESH took, or -1
@@ -2103,6 +2107,7 @@ package dem_sfu_env_pkg;
       axi.idle();
     endfunction
 
+    // Starts the poller, the driver and the monitor
     task start();
       fork
         poller.run();

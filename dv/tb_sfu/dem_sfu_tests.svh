@@ -225,13 +225,14 @@ class dem_sfu_test_rate extends dem_sfu_traffic_test;
   task run();
     longint unsigned packets;
     longint unsigned results_before;
+    longint unsigned colors_before[4];
     int unsigned counters[$];
     int unsigned meters[$];
     longint share;
     longint pir;
     real per_cycle;
 
-    packets = arg("PACKETS", 200_000);
+    packets = longint'(arg("PACKETS", 200_000));
     env.gen.length_min = 64;
     env.gen.length_max = 1518;
     env.gen.small_percent = 0;
@@ -269,6 +270,7 @@ class dem_sfu_test_rate extends dem_sfu_traffic_test;
     configure_meters(meters, 32'(share / 10), 32'(pir), 20_000);
 
     results_before = env.mon.results;
+    colors_before  = env.mon.colors;
     env.mon.start_measure(packets);
     env.driver.budget = longint'(packets);
     env.traffic(1'b1);
@@ -293,7 +295,9 @@ class dem_sfu_test_rate extends dem_sfu_traffic_test;
         "%s: %0d packets in %0d cycles (%.3f per cycle), %0d results, latency %0d to %0d cycles, colors %0d green %0d yellow %0d red",
         name, env.mon.measure_accepts, env.mon.measure_cycles, per_cycle,
         env.mon.results - results_before, env.mon.latency_min, env.mon.latency_max,
-        env.mon.colors[SFU_GREEN], env.mon.colors[SFU_YELLOW], env.mon.colors[SFU_RED]);
+        env.mon.colors[SFU_GREEN] - colors_before[SFU_GREEN],
+        env.mon.colors[SFU_YELLOW] - colors_before[SFU_YELLOW],
+        env.mon.colors[SFU_RED] - colors_before[SFU_RED]);
   endtask
 endclass
 
@@ -313,7 +317,7 @@ class dem_sfu_test_latency extends dem_sfu_traffic_test;
     dem_sfu_op_gen ops;
     string missing;
 
-    packets = arg("PACKETS", 100_000);
+    packets = longint'(arg("PACKETS", 100_000));
     pick_indices(16, SFU_COUNTERS, counters);
     pick_indices(16, SFU_METERS, meters);
     env.gen.hot_ctr = counters;
@@ -476,7 +480,7 @@ class dem_sfu_test_slot_pacing extends dem_sfu_traffic_test;
     end
     do begin
       env.sw.read_ok(SFU_REG_LEVELS, levels);
-    end while (levels[11:8] != SFU_CPL_DEPTH);
+    end while (int'(levels[11:8]) != SFU_CPL_DEPTH);
     repeat (3) begin
       d = ops.next();
       env.ring(d, resp);
@@ -488,7 +492,7 @@ class dem_sfu_test_slot_pacing extends dem_sfu_traffic_test;
                    env.mon.requests_unexplained - unexplained
                    ));
     env.sw.read_ok(SFU_REG_LEVELS, levels);
-    sfu_log::check(levels[3:0] == 3 && levels[11:8] == SFU_CPL_DEPTH, $sformatf(
+    sfu_log::check(levels[3:0] == 4'd3 && int'(levels[11:8]) == SFU_CPL_DEPTH, $sformatf(
                    "slot_pacing: LEVELS %h with 3 operations behind a full completion queue", levels
                    ));
     env.completions_start();
@@ -543,7 +547,7 @@ class dem_sfu_test_conform_rate extends dem_sfu_traffic_test;
     real cir_gbps;
     real pir_gbps;
 
-    packets = arg("PACKETS", 200_000);
+    packets = longint'(arg("PACKETS", 200_000));
     case (gbps)
       1: cir = SFU_RATE_1G;
       10: cir = SFU_RATE_10G;
@@ -926,7 +930,7 @@ class dem_sfu_test_errors extends dem_sfu_traffic_test;
       while (dem_sfu_model::check(d) != SFU_STATUS_OK) d = ops.next();
       env.ring(d, resp);
     end
-    do env.sw.read_ok(SFU_REG_LEVELS, value); while (value[11:8] != SFU_CPL_DEPTH);
+    do env.sw.read_ok(SFU_REG_LEVELS, value); while (int'(value[11:8]) != SFU_CPL_DEPTH);
     env.write_reg(SFU_REG_IRQ_ENABLE, SFU_IRQ_CPL, resp);
     check_irq(1'b1, "with completions waiting and their enable set");
     repeat (SFU_CMD_DEPTH) begin
@@ -935,8 +939,8 @@ class dem_sfu_test_errors extends dem_sfu_traffic_test;
       sfu_log::check(resp == AXI_OKAY, "errors: doorbell refused before the queue was full");
     end
     env.sw.read_ok(SFU_REG_LEVELS, value);
-    sfu_log::check(value[3:0] == SFU_CMD_DEPTH && value[11:8] == SFU_CPL_DEPTH, $sformatf(
-                   "errors: LEVELS %h with both queues full", value));
+    sfu_log::check(int'(value[3:0]) == SFU_CMD_DEPTH && int'(value[11:8]) == SFU_CPL_DEPTH,
+                   $sformatf("errors: LEVELS %h with both queues full", value));
     env.sw.read_ok(SFU_REG_IRQ_STATUS, value);
     sfu_log::check(!value[1], $sformatf("errors: IRQ_STATUS %h before the refused doorbell", value
                    ));
@@ -951,7 +955,7 @@ class dem_sfu_test_errors extends dem_sfu_traffic_test;
     sfu_log::check(value[1:0] == 2'b11, $sformatf(
                    "errors: IRQ_STATUS %h after the refused doorbell", value));
     env.sw.read_ok(SFU_REG_LEVELS, value);
-    sfu_log::check(value[3:0] == SFU_CMD_DEPTH, $sformatf(
+    sfu_log::check(int'(value[3:0]) == SFU_CMD_DEPTH, $sformatf(
                    "errors: LEVELS %h after the refused doorbell", value));
     env.write_reg(SFU_REG_IRQ_ENABLE, SFU_IRQ_ERROR, resp);
     check_irq(1'b1, "with the error bit and its enable set");
