@@ -1,6 +1,7 @@
 // Stateful stage: sizes, formats, codes and pipeline stages
 
-// Sizes
+// Sizes. The narrow timestamp size is the layout size with a 16-bit
+// timestamp, for tests of refresh and wrap.
 `ifdef DEM_SIZE_FORMAL
 localparam integer SFU_CTR_INDEX_BITS = 2;
 localparam integer SFU_MTR_INDEX_BITS = 2;
@@ -11,17 +12,23 @@ localparam integer SFU_TS_BITS = 8;
 localparam integer SFU_FRAC_BITS = 2;
 localparam integer SFU_RATE_INT_BITS = 2;
 localparam integer SFU_BURST_BITS = 5;
+`elsif DEM_SFU_TS_NARROW
+localparam integer SFU_CTR_INDEX_BITS = 10;
+localparam integer SFU_MTR_INDEX_BITS = 10;
+localparam integer SFU_PKT_BITS = 64;
+localparam integer SFU_BYTE_BITS = 64;
+localparam integer SFU_LEN_BITS = 14;
+localparam integer SFU_TS_BITS = 16;
+localparam integer SFU_FRAC_BITS = 22;
+localparam integer SFU_RATE_INT_BITS = 7;
+localparam integer SFU_BURST_BITS = 25;
 `elsif DEM_SIZE_LAYOUT
 localparam integer SFU_CTR_INDEX_BITS = 10;
 localparam integer SFU_MTR_INDEX_BITS = 10;
 localparam integer SFU_PKT_BITS = 64;
 localparam integer SFU_BYTE_BITS = 64;
 localparam integer SFU_LEN_BITS = 14;
-`ifdef DEM_SFU_TS_NARROW
-localparam integer SFU_TS_BITS = 16;
-`else
 localparam integer SFU_TS_BITS = 32;
-`endif
 localparam integer SFU_FRAC_BITS = 22;
 localparam integer SFU_RATE_INT_BITS = 7;
 localparam integer SFU_BURST_BITS = 25;
