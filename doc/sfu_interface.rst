@@ -417,12 +417,16 @@ Operations run in idle input cycles. The stage has two kinds of its own
 work: software operations and REFRESH.
 
 A software operation at the head of the command queue moves to the issue
-register once initialisation has ended and a completion entry is free for
-it (the completion queue's entries plus the operations in the issue
-register and in flight are fewer than 8). An operation that fails the
-checks is answered at that point without a slot. Its completion has stamp
-0 and can overtake the completions of operations still in flight, so
-software should match completions to descriptors by their software tag.
+register once initialisation has ended, the issue register is free or is
+emptied in that cycle, and a completion entry is free for it (the
+completion queue's entries plus the operations in the issue register, in
+flight or answered and not yet queued are fewer than 8). An operation that
+fails the checks leaves the queue under the same conditions but is answered
+without a slot: the error bit of IRQ_STATUS is set at that edge, and its
+completion enters the completion queue at the same edge, or at a later one
+if a slot's completion enters at that edge. Its completion has stamp 0 and
+can overtake the completions of operations still in flight, so software
+should match completions to descriptors by their software tag.
 
 An operation in the issue register is injectable. It takes the slot of the
 first idle input cycle in which no REFRESH is due. An operation whose
@@ -779,6 +783,10 @@ slots.
      - The read returns the old head
    * - A completion push and a CPL_POP in the same cycle
      - Both take effect
+   * - A BADCMD or BADARG answer at the edge where a slot's completion
+       enters the completion queue
+     - The slot's completion enters first, and the answer at the next edge
+       that has no slot completion
    * - An AXI read and an AXI write performed in the same cycle
      - The read sees the state before the write
    * - An IRQ_STATUS write of 1 to the error bit in the cycle a new error
