@@ -188,6 +188,10 @@ module dem_sfu_mtr (
   wire [TOKEN_BITS-1:0] mtr_pbs_m3;
   wire [TOKEN_BITS-1:0] mtr_gain_c_m3;
   wire [TOKEN_BITS-1:0] mtr_gain_p_m3;
+  wire [DIFF_BITS-1:0] mtr_gain_less_need_c_m3;
+  wire [DIFF_BITS-1:0] mtr_gain_less_need_p_m3;
+  wire [DIFF_BITS-1:0] mtr_gain_less_burst_c_m3;
+  wire [DIFF_BITS-1:0] mtr_gain_less_burst_p_m3;
 
   // _l
   reg [SFU_MTR_OP_BITS-1:0] mtr_op_l;
@@ -391,19 +395,34 @@ module dem_sfu_mtr (
     mtr_stored_m1 <= mtr_stored_q;
   end
 
-  // Refill products, _m1 to _m3
+  // Refills and their differences, _m1 to _m3
+  // With A the refill, N the length and B the burst in tokens, the loop needs
+  // T + A, T + (A - N) and T + (A - B). min(T + A, B) < N exactly when
+  // T + A < N or B < N, so the compare with N does not wait for the clamp.
+  assign mtr_need_m3 = length_tokens(mtr_length_m3);
+  assign mtr_cbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_CBS_LSB+:SFU_BURST_BITS]);
+  assign mtr_pbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]);
+
   dem_sfu_mtr_mul u_mul_c (
       .clk(clk),
       .mul_rate_m1(mtr_cfg_m1[SFU_CFG_CIR_LSB+:SFU_RATE_BITS]),
       .mul_elapsed_m1(mtr_elapsed_m1),
-      .mul_refill_m3(mtr_gain_c_m3)
+      .mul_need_m3(mtr_need_m3),
+      .mul_burst_m3(mtr_cbs_m3),
+      .mul_gain_m3(mtr_gain_c_m3),
+      .mul_gain_less_need_m3(mtr_gain_less_need_c_m3),
+      .mul_gain_less_burst_m3(mtr_gain_less_burst_c_m3)
   );
 
   dem_sfu_mtr_mul u_mul_p (
       .clk(clk),
       .mul_rate_m1(mtr_cfg_m1[SFU_CFG_PIR_LSB+:SFU_RATE_BITS]),
       .mul_elapsed_m1(mtr_elapsed_m1),
-      .mul_refill_m3(mtr_gain_p_m3)
+      .mul_need_m3(mtr_need_m3),
+      .mul_burst_m3(mtr_pbs_m3),
+      .mul_gain_m3(mtr_gain_p_m3),
+      .mul_gain_less_need_m3(mtr_gain_less_need_p_m3),
+      .mul_gain_less_burst_m3(mtr_gain_less_burst_p_m3)
   );
 
   // _m1 to _m2 to _m3
@@ -438,14 +457,7 @@ module dem_sfu_mtr (
     mtr_stored_m3 <= mtr_stored_m2;
   end
 
-  // Loop operands
-  // With A the refill, N the length and B the burst in tokens, the loop needs
-  // T + A, T + (A - N) and T + (A - B). min(T + A, B) < N exactly when
-  // T + A < N or B < N, so the compare with N does not wait for the clamp.
-  assign mtr_need_m3 = length_tokens(mtr_length_m3);
-  assign mtr_cbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_CBS_LSB+:SFU_BURST_BITS]);
-  assign mtr_pbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]);
-
+  // _m3 to _l
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mtr_op_l <= SFU_MTR_OP_NONE;
@@ -465,10 +477,10 @@ module dem_sfu_mtr (
     mtr_stored_l <= mtr_stored_m3;
     mtr_gain_c_l <= mtr_gain_c_m3;
     mtr_gain_p_l <= mtr_gain_p_m3;
-    mtr_gain_less_need_c_l <= {1'b0, mtr_gain_c_m3} - {1'b0, mtr_need_m3};
-    mtr_gain_less_need_p_l <= {1'b0, mtr_gain_p_m3} - {1'b0, mtr_need_m3};
-    mtr_gain_less_burst_c_l <= {1'b0, mtr_gain_c_m3} - {1'b0, mtr_cbs_m3};
-    mtr_gain_less_burst_p_l <= {1'b0, mtr_gain_p_m3} - {1'b0, mtr_pbs_m3};
+    mtr_gain_less_need_c_l <= mtr_gain_less_need_c_m3;
+    mtr_gain_less_need_p_l <= mtr_gain_less_need_p_m3;
+    mtr_gain_less_burst_c_l <= mtr_gain_less_burst_c_m3;
+    mtr_gain_less_burst_p_l <= mtr_gain_less_burst_p_m3;
     mtr_burst_less_need_c_l <= mtr_cbs_m3 - mtr_need_m3;
     mtr_burst_less_need_p_l <= mtr_pbs_m3 - mtr_need_m3;
     mtr_burst_short_c_l <= (mtr_cbs_m3 < mtr_need_m3);
