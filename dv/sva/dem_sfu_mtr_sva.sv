@@ -22,8 +22,8 @@ module dem_sfu_mtr_sva (
     mtr_cfg_l,
     mtr_state_l,
     mtr_loop_next_l,
-    mtr_gain_c_m3,
-    mtr_gain_p_m3,
+    mtr_large_c_m3,
+    mtr_large_p_m3,
     mtr_fill_all_l,
     mtr_capped_c_l,
     mtr_capped_p_l,
@@ -65,8 +65,8 @@ module dem_sfu_mtr_sva (
   input logic [SFU_CFG_BITS-1:0] mtr_cfg_l;
   input logic [LOOP_BITS-1:0] mtr_state_l;
   input logic [LOOP_BITS-1:0] mtr_loop_next_l;
-  input logic [SFU_TOKEN_BITS-1:0] mtr_gain_c_m3;
-  input logic [SFU_TOKEN_BITS-1:0] mtr_gain_p_m3;
+  input logic mtr_large_c_m3;
+  input logic mtr_large_p_m3;
   input logic mtr_fill_all_l;
   input logic mtr_capped_c_l;
   input logic mtr_capped_p_l;
@@ -235,11 +235,11 @@ module dem_sfu_mtr_sva (
 
   c_refill_clamped_c :
   cover property (@(posedge clk) disable iff (!rst_n) (mtr_op_m3 != SFU_MTR_OP_NONE) &&
-      (mtr_gain_c_m3 == '1));
+      mtr_large_c_m3);
 
   c_refill_clamped_p :
   cover property (@(posedge clk) disable iff (!rst_n) (mtr_op_m3 != SFU_MTR_OP_NONE) &&
-      (mtr_gain_p_m3 == '1));
+      mtr_large_p_m3);
 
   c_set_full :
   cover property (@(posedge clk) disable iff (!rst_n) mtr_fill_all_l);
@@ -272,8 +272,8 @@ bind dem_sfu_mtr dem_sfu_mtr_sva u_dem_sfu_mtr_sva (
     .mtr_cfg_l(mtr_cfg_l),
     .mtr_state_l(mtr_state_l),
     .mtr_loop_next_l(mtr_loop_next_l),
-    .mtr_gain_c_m3(mtr_gain_c_m3),
-    .mtr_gain_p_m3(mtr_gain_p_m3),
+    .mtr_large_c_m3(u_mul_c.mul_large_m3),
+    .mtr_large_p_m3(u_mul_p.mul_large_m3),
     .mtr_fill_all_l(mtr_fill_all_l),
     .mtr_capped_c_l(mtr_capped_c_l),
     .mtr_capped_p_l(mtr_capped_p_l),
