@@ -136,6 +136,8 @@ module tb_sfu_mtr;
   integer capped = 0;
   integer over_range = 0;
   integer over_burst = 0;
+  integer near_top = 0;
+  integer aimed = 0;
   integer wraps = 0;
   integer jumps = 0;
   integer resets = 0;
@@ -237,6 +239,10 @@ module tb_sfu_mtr;
     gain_p  = pir * elapsed;
     if (gain_c >= TOKEN_SPAN || gain_p >= TOKEN_SPAN) over_range++;
     if (gain_c > (BURST_LIMIT << F) || gain_p > (BURST_LIMIT << F)) over_burst++;
+    if ((gain_c >= TOKEN_SPAN / 2 && gain_c < TOKEN_SPAN * 2) ||
+        (gain_p >= TOKEN_SPAN / 2 && gain_p < TOKEN_SPAN * 2)) begin
+      near_top++;
+    end
     tc1 = min_of(model_tc[meter] + gain_c, cbs << F);
     tp1 = min_of(model_tp[meter] + gain_p, pbs << F);
     if (model_tc[meter] + gain_c > (cbs << F)) capped++;
@@ -480,6 +486,24 @@ module tb_sfu_mtr;
     endcase
   endfunction
 
+  // Jump after which a meter's next refill product lands near the top of the
+  // token range, between a quarter of it and twice it, where the clamp acts
+  function automatic bit aim_jump(int meter, output longint unsigned jump);
+    num_t rate;
+    num_t target;
+    num_t elapsed;
+    num_t idle;
+    rate = chance(50) ? model_cir[meter] : model_pir[meter];
+    if (rate == 0 || last_slot[meter] < 0) return 1'b0;
+    target = (TOKEN_SPAN >> 2) << ($urandom % 3);
+    target = target + (num_t'(draw64()) % target);
+    elapsed = (target + rate - 1) / rate;
+    idle = num_t'(stamp) - num_t'(last_stamp[meter]);
+    if (elapsed >= TS_SPAN || elapsed <= idle) return 1'b0;
+    jump = longint'(elapsed - idle);
+    return 1'b1;
+  endfunction
+
   // Next slot of the traffic
   task automatic next_slot(bit first);
     logic [SFU_MTR_OP_BITS-1:0] op;
@@ -496,6 +520,8 @@ module tb_sfu_mtr;
     bit enable;
     bit aware;
     num_t now;
+    longint unsigned jump;
+    bit aim;
     bit busy;
     longint distance;
     expect_t result;
@@ -503,9 +529,12 @@ module tb_sfu_mtr;
     if (phase_left == 0) next_phase();
     phase_left--;
 
-    // Skip ahead once the pipe has drained
+    // Skip ahead once the pipe has drained, and most times touch a meter at
+    // once at an elapsed time chosen for it
+    aim = 1'b0;
     if (phase == PHASE_GAP && idle_run >= CHECK_DELAY && !jump_done) begin
-      stamp = stamp + draw_jump();
+      aim = chance(75) && aim_jump(hot_index[0], jump);
+      stamp = stamp + (aim ? jump : draw_jump());
       jump_done = 1'b1;
       jumps++;
     end
@@ -513,7 +542,12 @@ module tb_sfu_mtr;
     op = SFU_MTR_OP_NONE;
     meter = 0;
     busy = (phase == PHASE_HOT) || (phase == PHASE_SPREAD) || (phase == PHASE_CONFIG);
-    if (first || (busy && chance(touch_percent))) begin
+    if (aim) begin
+      op = chance(50) ? SFU_MTR_OP_READ : SFU_MTR_OP_PACKET;
+      meter = hot_index[0];
+      phase_left = 0;
+      aimed++;
+    end else if (first || (busy && chance(touch_percent))) begin
       weight = $urandom % 100;
       if (phase == PHASE_CONFIG) begin
         op = (weight < 40) ? SFU_MTR_OP_SET : (weight < 65) ? SFU_MTR_OP_READ :
@@ -653,6 +687,10 @@ module tb_sfu_mtr;
       check_goal("product past largest burst", over_burst, 3);
     end
     if (RATE_MAX * (TS_SPAN - 1) >= TOKEN_SPAN) check_goal("product past tokens", over_range, 3);
+    if (RATE_MAX * (TS_SPAN - 1) >= TOKEN_SPAN * 2) begin
+      check_goal("aimed refills", aimed, 10);
+      check_goal("product near the token range top", near_top, 10);
+    end
     check_goal("timestamp wraps", wraps, 3);
     check_goal("time jumps", jumps, 3);
     check_goal("resets", resets, 1);
