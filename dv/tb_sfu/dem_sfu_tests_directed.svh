@@ -3,6 +3,11 @@
 // Input and output ports by stamp, with the REFRESH walk replayed from the
 // input cycles as the specification places it
 class dem_sfu_watch;
+  localparam longint INIT = longint'(SFU_INIT_LENGTH);
+  localparam longint PERIOD = longint'(SFU_REFRESH_PERIOD);
+  localparam longint LATENCY = longint'(SFU_LATENCY);
+  localparam longint METER_COUNT = longint'(SFU_METERS);
+
   virtual dem_sfu_pkt_if vif;
   sfu_clock clock;
 
@@ -98,7 +103,7 @@ class dem_sfu_watch;
       packet[stamp] = p;
 
       // REFRESH walk
-      fell_due = stamp >= SFU_INIT_LENGTH && stamp % SFU_REFRESH_PERIOD == 0;
+      fell_due = stamp >= INIT && stamp % PERIOD == 0;
       if (fell_due) begin
         if (waiting) drops++;
         else waiting = 1'b1;
@@ -116,9 +121,30 @@ class dem_sfu_watch;
     end
   endtask
 
+  // The port at one stamp, false for a stamp not seen
+  function bit packet_at(longint stamp);
+    return valid.exists(stamp) && valid[stamp];
+  endfunction
+
+  function bit requested(longint stamp);
+    return request.exists(stamp) && request[stamp];
+  endfunction
+
+  function bit waits(longint stamp);
+    return waiting_after.exists(stamp) && waiting_after[stamp];
+  endfunction
+
+  function bit on_counter(longint stamp, int index);
+    return packet_at(stamp) && packet[stamp].ctr_en && int'(packet[stamp].ctr_index) == index;
+  endfunction
+
+  function bit on_meter(longint stamp, int index);
+    return packet_at(stamp) && packet[stamp].mtr_en && int'(packet[stamp].mtr_index) == index;
+  endfunction
+
   // First idle slot at or after first that no REFRESH took, -1 if none seen yet
   function longint first_free_idle(longint first);
-    for (longint s = first < SFU_INIT_LENGTH ? SFU_INIT_LENGTH : first; s <= last; s++) begin
+    for (longint s = first < INIT ? INIT : first; s <= last; s++) begin
       if (valid.exists(s) && !valid[s] && !refresh[s]) return s;
     end
     return -1;
@@ -129,7 +155,7 @@ class dem_sfu_watch;
     int unsigned count;
     count = 0;
     for (longint s = first; s <= upto && s <= last; s++) begin
-      if (request.exists(s) && request[s]) count++;
+      if (requested(s)) count++;
     end
     return count;
   endfunction
@@ -139,11 +165,11 @@ class dem_sfu_watch;
   // falling due at the edge that ends it
   function int unsigned requests_for_ops(longint first, longint upto);
     int unsigned count;
+    bit due;
     count = 0;
     for (longint s = first; s <= upto && s <= last; s++) begin
-      if (request.exists(s) && request[s] && !(waiting_after.exists(s - 2) && waiting_after[s - 2])
-          && !(s - 1 >= SFU_INIT_LENGTH && (s - 1) % SFU_REFRESH_PERIOD == 0))
-        count++;
+      due = s - 1 >= INIT && (s - 1) % PERIOD == 0;
+      if (requested(s) && !waits(s - 2) && !due) count++;
     end
     return count;
   endfunction
@@ -151,7 +177,7 @@ class dem_sfu_watch;
   // First edge at or after first that sampled a request, -1 if none yet
   function longint first_request(longint first);
     for (longint s = first; s <= last; s++) begin
-      if (request.exists(s) && request[s]) return s;
+      if (requested(s)) return s;
     end
     return -1;
   endfunction
@@ -160,11 +186,9 @@ class dem_sfu_watch;
   function void tally(int index, longint first, longint upto, output longint unsigned packets,
                       output longint unsigned bytes);
     packets = 0;
-    bytes = 0;
-    for (longint s = first < SFU_INIT_LENGTH ? SFU_INIT_LENGTH : first; s <= upto && s <= last;
-         s++) begin
-      if (valid.exists(s) && valid[s] && packet[s].ctr_en && int'(packet[s].ctr_index) == index)
-      begin
+    bytes   = 0;
+    for (longint s = first < INIT ? INIT : first; s <= upto && s <= last; s++) begin
+      if (on_counter(s, index)) begin
         packets++;
         bytes += longint'(packet[s].length);
       end
@@ -185,6 +209,11 @@ typedef struct {
 
 class dem_sfu_directed_test extends dem_sfu_test;
   localparam int OWN = 16;
+  localparam longint INIT = longint'(SFU_INIT_LENGTH);
+  localparam longint PERIOD = longint'(SFU_REFRESH_PERIOD);
+  localparam longint LATENCY = longint'(SFU_LATENCY);
+  localparam longint METER_COUNT = longint'(SFU_METERS);
+
 
   dem_sfu_watch watch;
   bit [15:0] packet_tag;
@@ -203,7 +232,7 @@ class dem_sfu_directed_test extends dem_sfu_test;
   function new(string name);
     super.new(name);
     packet_tag = 16'hC000;
-    meetings = 0;
+    meetings   = 0;
     plan_exact = 1'b1;
   endfunction
 
@@ -225,6 +254,27 @@ class dem_sfu_directed_test extends dem_sfu_test;
     env.traffic(1'b1);
   endfunction
 
+  // Draws from the environment's seeded generator
+  function int unsigned draw(int unsigned bound);
+    return env.rng.below(bound);
+  endfunction
+
+  function int unsigned draw_range(int unsigned low, int unsigned high);
+    return env.rng.range(low, high);
+  endfunction
+
+  function bit chance(int unsigned percent);
+    return env.rng.percent(percent);
+  endfunction
+
+  function bit [63:0] draw_word();
+    return env.rng.next();
+  endfunction
+
+  function bit [1:0] any_color();
+    return 2'(env.rng.below(4));
+  endfunction
+
   function sfu_pkt_t make_packet(bit ctr_en, int ctr, bit mtr_en, int mtr, int length,
                                  bit [1:0] color);
     sfu_pkt_t p;
@@ -243,14 +293,14 @@ class dem_sfu_directed_test extends dem_sfu_test;
   function sfu_item_t item_packet(sfu_pkt_t p);
     sfu_item_t item;
     item.valid = 1'b1;
-    item.pkt = p;
+    item.pkt   = p;
     return item;
   endfunction
 
   function sfu_item_t item_idle();
     sfu_item_t item;
     item.valid = 1'b0;
-    item.pkt = '{default: '0};
+    item.pkt   = '{default: '0};
     return item;
   endfunction
 
@@ -260,11 +310,13 @@ class dem_sfu_directed_test extends dem_sfu_test;
   endfunction
 
   function int unsigned random_length();
-    case (env.rng.below(4))
-      0: return env.rng.below(128);
-      1: return env.rng.range(64, 1500);
-      2: return env.rng.range(1000, 3000);
-      default: return env.rng.below(1 << SFU_LENGTH_BITS);
+    int unsigned kind;
+    kind = draw(4);
+    case (kind)
+      0: return draw(128);
+      1: return draw_range(64, 1500);
+      2: return draw_range(1000, 3000);
+      default: return draw(1 << SFU_LENGTH_BITS);
     endcase
   endfunction
 
@@ -277,8 +329,8 @@ class dem_sfu_directed_test extends dem_sfu_test;
   task automatic place_at(longint stamp, ref sfu_item_t items[$], input bit flush = 1'b0);
     bit waiting;
     if (env.clock.slot() > stamp - 2)
-      sfu_log::error($sformatf("%s: input for stamp %0d planned at stamp %0d", name, stamp,
-                               env.clock.slot()));
+      sfu_log::error(
+          $sformatf("%s: input for stamp %0d planned at stamp %0d", name, stamp, env.clock.slot()));
     env.wait_stamp(stamp - 2);
     @(negedge env.sys.clk);
     sfu_log::check(env.driver.script.size() == 0, $sformatf(
@@ -286,7 +338,7 @@ class dem_sfu_directed_test extends dem_sfu_test;
     if (flush) begin
       // The walk after edge stamp - 2, then the input already offered for
       // stamp - 1, then the due check of stamp itself
-      waiting = watch.waiting_after.exists(stamp - 2) && watch.waiting_after[stamp - 2];
+      waiting = watch.waits(stamp - 2);
       if (due(stamp - 1)) waiting = 1'b1;
       if (watch.vif.in_valid !== 1'b1) waiting = 1'b0;
       if (due(stamp)) waiting = 1'b1;
@@ -294,7 +346,7 @@ class dem_sfu_directed_test extends dem_sfu_test;
     end
     foreach (items[i]) begin
       env.driver.script.push_back(items[i]);
-      plan_stamp.push_back(stamp + i);
+      plan_stamp.push_back(stamp + longint'(i));
       plan_valid.push_back(items[i].valid);
       plan_tag.push_back(items[i].pkt.tag);
       plan_resets.push_back(watch.resets);
@@ -306,12 +358,12 @@ class dem_sfu_directed_test extends dem_sfu_test;
 
   // A REFRESH falls due at the edge with this stamp
   function bit due(longint stamp);
-    return stamp >= SFU_INIT_LENGTH && stamp % SFU_REFRESH_PERIOD == 0;
+    return stamp >= INIT && stamp % PERIOD == 0;
   endfunction
 
   // First start at or after first such that no REFRESH falls due in the
   // stamps start + 1 to start + length
-  function longint clear_of_refresh(longint first, int length);
+  function longint clear_of_refresh(longint first, longint length);
     longint start;
     start = first;
     for (longint s = first + 1; s <= start + length; s++) begin
@@ -325,14 +377,19 @@ class dem_sfu_directed_test extends dem_sfu_test;
   function void check_plan();
     while (plan_stamp.size() > 0 &&
            (plan_stamp[0] <= watch.last || plan_resets[0] != watch.resets)) begin
-      if (plan_exact && plan_resets[0] == watch.resets && watch.valid.exists(plan_stamp[0]))
-      begin
-        sfu_log::check(watch.valid[plan_stamp[0]] == plan_valid[0] &&
+      if (plan_exact && plan_resets[0] == watch.resets && watch.valid.exists(plan_stamp[0])) begin
+        sfu_log::check(
+            watch.valid[plan_stamp[0]] == plan_valid[0] &&
                        (!plan_valid[0] || watch.packet[plan_stamp[0]].tag == plan_tag[0]),
-                       $sformatf("%s: stamp %0d was planned %s tag %h, the port saw %0d tag %h",
-                                 name, plan_stamp[0], plan_valid[0] ? "a packet" : "idle",
-                                 plan_tag[0], watch.valid[plan_stamp[0]],
-                                 watch.packet[plan_stamp[0]].tag));
+            $sformatf(
+            "%s: stamp %0d was planned %s tag %h, the port saw %0d tag %h",
+            name,
+            plan_stamp[0],
+            plan_valid[0] ? "a packet" : "idle",
+            plan_tag[0],
+            watch.valid[plan_stamp[0]],
+            watch.packet[plan_stamp[0]].tag
+            ));
       end
       void'(plan_stamp.pop_front());
       void'(plan_valid.pop_front());
@@ -366,8 +423,15 @@ class dem_sfu_directed_test extends dem_sfu_test;
     longint first;
     int unsigned edges;
     vif = env.axi.vif;
-    result = '{aw_stamp: -1, w_stamp: -1, ar_stamp: -1, bresp: 2'b11, rdata: '0, rresp: 2'b11,
-               done: 1'b0};
+    result = '{
+        aw_stamp: -1,
+        w_stamp: -1,
+        ar_stamp: -1,
+        bresp: 2'b11,
+        rdata: '0,
+        rresp: 2'b11,
+        done: 1'b0
+    };
     aw_on = w_stamp >= 0;
     w_on = w_stamp >= 0;
     ar_on = r_stamp >= 0;
@@ -375,8 +439,9 @@ class dem_sfu_directed_test extends dem_sfu_test;
     r_wait = ar_on;
     first = aw_on && (!ar_on || w_stamp < r_stamp) ? w_stamp : r_stamp;
     if (env.clock.slot() > first - 1)
-      sfu_log::error($sformatf("%s: AXI access for stamp %0d planned at stamp %0d", name, first,
-                               env.clock.slot()));
+      sfu_log::error(
+          $sformatf(
+          "%s: AXI access for stamp %0d planned at stamp %0d", name, first, env.clock.slot()));
     edges = 0;
     while (aw_on || w_on || ar_on || b_wait || r_wait) begin
       env.wait_stamp(first - 1);
@@ -438,12 +503,21 @@ class dem_sfu_directed_test extends dem_sfu_test;
                    "%s: AXI access planned for stamp %0d never finished", name, first));
     if (w_stamp >= 0 && result.done)
       sfu_log::check(result.aw_stamp == w_stamp && result.w_stamp == w_stamp, $sformatf(
-                     "%s: write to %h offered for edge %0d was taken at %0d and %0d", name,
-                     waddr, w_stamp, result.aw_stamp, result.w_stamp));
+                     "%s: write to %h offered for edge %0d was taken at %0d and %0d",
+                     name,
+                     waddr,
+                     w_stamp,
+                     result.aw_stamp,
+                     result.w_stamp
+                     ));
     if (r_stamp >= 0 && result.done)
       sfu_log::check(result.ar_stamp == r_stamp, $sformatf(
-                     "%s: read of %h offered for edge %0d was taken at %0d", name, raddr,
-                     r_stamp, result.ar_stamp));
+                     "%s: read of %h offered for edge %0d was taken at %0d",
+                     name,
+                     raddr,
+                     r_stamp,
+                     result.ar_stamp
+                     ));
   endtask
 
   // A register read through the master, with the stamp of its address edge
@@ -451,8 +525,8 @@ class dem_sfu_directed_test extends dem_sfu_test;
     bit [1:0] resp;
     bit lost;
     env.axi.read(addr, data, resp, slot, lost);
-    sfu_log::check(resp == AXI_OKAY && !lost, $sformatf("%s: read of %h answered %0d", name,
-                                                        addr, resp));
+    sfu_log::check(resp == AXI_OKAY && !lost, $sformatf(
+                   "%s: read of %h answered %0d", name, addr, resp));
   endtask
 
   // Descriptor with a new tag staged through the master
@@ -487,8 +561,8 @@ class dem_sfu_directed_test extends dem_sfu_test;
   // edge with the given stamp, with a read performed in the same cycle
   task automatic doorbell_at(input sfu_desc_t d, input longint perform, input bit with_read,
                              input bit [11:0] raddr, output sfu_axi_exact_t result);
-    axi_at(perform - 1, SFU_REG_DOORBELL, 32'(env.rng.next()), with_read ? perform - 1 : -1,
-           raddr, result);
+    axi_at(perform - 1, SFU_REG_DOORBELL, 32'(draw_word()), with_read ? perform - 1 : -1, raddr,
+           result);
     if (result.done) doorbell_done(d, result.bresp, result.aw_stamp);
   endtask
 
@@ -503,15 +577,16 @@ class dem_sfu_directed_test extends dem_sfu_test;
     longint slot;
     longint expected;
     sfu_cpl_t got;
+    string text;
     sfu_item_t items[$];
     d.tag = env.sw.new_tag();
     env.poller.want(d.tag);
     env.ring(d, resp);
-    sfu_log::check(resp == AXI_OKAY, $sformatf("%s: doorbell of %s answered %0d", name,
-                                               sfu_desc_text(d), resp));
+    sfu_log::check(resp == AXI_OKAY, $sformatf(
+                   "%s: doorbell of %s answered %0d", name, sfu_desc_text(d), resp));
     door = env.sw.last_doorbell_slot;
     done = 1'b0;
-    ok = 1'b0;
+    ok   = 1'b0;
     fork
       begin
         env.wait_completion(d.tag, got, ok);
@@ -532,13 +607,19 @@ class dem_sfu_directed_test extends dem_sfu_test;
       for (int i = 0; i < 40 && !done; i++) @(posedge env.sys.clk);
     end
     wait (done);
-    cpl = got;
+    cpl  = got;
+    text = sfu_desc_text(d);
     sfu_log::check(ok && cpl.status == SFU_STATUS_OK, $sformatf(
-                   "%s: %s completed with status %0d", name, sfu_desc_text(d), cpl.status));
+                   "%s: %s completed with status %0d", name, text, cpl.status));
     expected = watch.first_free_idle(door + 2);
     sfu_log::check(longint'(cpl.stamp) == expected, $sformatf(
-                   "%s: %s doorbell at %0d ran in slot %0d, first free idle slot %0d", name,
-                   sfu_desc_text(d), door, cpl.stamp, expected));
+                   "%s: %s doorbell at %0d ran in slot %0d, first free idle slot %0d",
+                   name,
+                   text,
+                   door,
+                   cpl.stamp,
+                   expected
+                   ));
   endtask
 
   // Meter configurations whose colors depend on every earlier packet
@@ -547,7 +628,9 @@ class dem_sfu_directed_test extends dem_sfu_test;
     bit [31:0] pir;
     bit [31:0] cbs;
     bit [31:0] pbs;
-    case (env.rng.below(5))
+    int unsigned profile;
+    profile = draw(5);
+    case (profile)
       0: begin
         cir = 32'(4) << SFU_FRAC_BITS;
         pir = 32'(8) << SFU_FRAC_BITS;
@@ -555,10 +638,10 @@ class dem_sfu_directed_test extends dem_sfu_test;
         pbs = 6000;
       end
       1: begin
-        cir = env.rng.range(1, 1 << 27);
-        pir = env.rng.range(cir, (1 << 29) - 1);
-        cbs = env.rng.below(20_000);
-        pbs = env.rng.below(40_000);
+        cir = draw_range(1, 1 << 27);
+        pir = draw_range(cir, (1 << 29) - 1);
+        cbs = draw(20_000);
+        pbs = draw(40_000);
       end
       2: begin
         cir = 32'(50) << SFU_FRAC_BITS;
@@ -573,20 +656,19 @@ class dem_sfu_directed_test extends dem_sfu_test;
         pbs = 6000;
       end
       default: begin
-        cir = env.rng.range(1 << 22, 1 << 28);
-        pir = env.rng.range(cir, (1 << 29) - 1);
-        cbs = env.rng.range(1000, 5000);
-        pbs = cbs + env.rng.below(5000);
+        cir = draw_range(1 << 22, 1 << 28);
+        pir = draw_range(cir, (1 << 29) - 1);
+        cbs = draw_range(1000, 5000);
+        pbs = cbs + draw(5000);
       end
     endcase
-    return sfu_make_mtr_set(index, cir, pir, cbs, pbs, !env.rng.percent(10), env.rng.percent(40),
-                            fill);
+    return sfu_make_mtr_set(index, cir, pir, cbs, pbs, !chance(10), chance(40), fill);
   endfunction
 
   // Meters 0 to count-1 configured, enabled and full
   task automatic set_meters(int count);
     sfu_desc_t d;
-    sfu_cpl_t cpl;
+    sfu_cpl_t  cpl;
     for (int i = 0; i < count; i++) begin
       d = meter_config(i, 1'b1);
       d.enable = 1'b1;
@@ -597,7 +679,7 @@ class dem_sfu_directed_test extends dem_sfu_test;
   // Every own counter and meter read
   task automatic read_back(int count);
     sfu_desc_t d;
-    sfu_cpl_t cpl;
+    sfu_cpl_t  cpl;
     for (int i = 0; i < count; i++) begin
       d = sfu_make_desc(SFU_OP_CTR_READ, i);
       run_op_idle(d, cpl);
@@ -635,6 +717,9 @@ class dem_sfu_test_fwd_packets extends dem_sfu_directed_test;
     int mtr;
     int other;
     int length;
+    bit ctr_en;
+    bit mtr_en;
+    sfu_pkt_t p;
 
     filler(OWN);
     set_meters(OWN);
@@ -643,26 +728,25 @@ class dem_sfu_test_fwd_packets extends dem_sfu_directed_test;
     for (int distance = 1; distance <= 7; distance++) begin
       for (int variant = 0; variant < 3; variant++) begin
         for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
-          ctr = env.rng.below(OWN);
-          mtr = env.rng.below(OWN);
-          first = make_packet(1'b1, ctr, 1'b1, mtr, random_length(), 2'(env.rng.below(4)));
-          other = (mtr + 1 + env.rng.below(OWN - 1)) % OWN;
+          ctr   = draw(OWN);
+          mtr   = draw(OWN);
+          first = make_packet(1'b1, ctr, 1'b1, mtr, random_length(), any_color());
+          other = (mtr + 1 + draw(OWN - 1)) % OWN;
           case (variant)
-            0: second = make_packet(1'b1, ctr, 1'b1, mtr, random_length(), 2'(env.rng.below(4)));
-            1: second = make_packet(1'b1, ctr, env.rng.percent(70), other, random_length(),
-                                    2'(env.rng.below(4)));
+            0: second = make_packet(1'b1, ctr, 1'b1, mtr, random_length(), any_color());
+            1: second = make_packet(1'b1, ctr, chance(70), other, random_length(), any_color());
             default:
-            second = make_packet(env.rng.percent(70), (ctr + 1 + env.rng.below(OWN - 1)) % OWN,
-                                 1'b1, mtr, random_length(), 2'(env.rng.below(4)));
+            second = make_packet(chance(70), (ctr + 1 + draw(OWN - 1)) % OWN, 1'b1, mtr,
+                                 random_length(), any_color());
           endcase
           items.delete();
           items.push_back(item_packet(first));
           for (int i = 1; i < distance; i++) begin
-            if (env.rng.percent(25)) items.push_back(item_idle());
+            if (chance(25)) items.push_back(item_idle());
             else items.push_back(item_filler());
           end
           items.push_back(item_packet(second));
-          place_at(env.stamp() + 3 + env.rng.below(12), items);
+          place_at(env.stamp() + 3 + longint'(draw(12)), items);
           wait_script();
         end
       end
@@ -674,17 +758,19 @@ class dem_sfu_test_fwd_packets extends dem_sfu_directed_test;
         int ctrs[7];
         int mtrs[7];
         foreach (ctrs[i]) begin
-          ctrs[i] = env.rng.below(OWN);
-          mtrs[i] = env.rng.below(OWN);
+          ctrs[i] = draw(OWN);
+          mtrs[i] = draw(OWN);
         end
         items.delete();
-        length = env.rng.range(8, 40);
+        length = draw_range(8, 40);
         for (int i = 0; i < length; i++) begin
-          items.push_back(item_packet(make_packet(!env.rng.percent(5), ctrs[i%period],
-                                                  !env.rng.percent(5), mtrs[i%period],
-                                                  random_length(), 2'(env.rng.below(4)))));
+          ctr_en = !chance(5);
+          mtr_en = !chance(5);
+          p = make_packet(ctr_en, ctrs[i%period], mtr_en, mtrs[i%period], random_length(),
+                          any_color());
+          items.push_back(item_packet(p));
         end
-        place_at(env.stamp() + 3 + env.rng.below(40), items);
+        place_at(env.stamp() + 3 + longint'(draw(40)), items);
         wait_script();
       end
     end
@@ -717,9 +803,9 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
       end
       2: begin
         d = sfu_make_desc(SFU_OP_CTR_WRITE, index);
-        d.packets = env.rng.next();
-        d.bytes = env.rng.next();
-        if (env.rng.percent(50)) d.packets = 64'(env.rng.below(1000));
+        d.packets = draw_word();
+        d.bytes = draw_word();
+        if (chance(50)) d.packets = 64'(draw(1000));
       end
       3: d = meter_config(index, 1'b1);
       4: d = meter_config(index, 1'b0);
@@ -731,16 +817,14 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
   // A packet on counter or meter index, whatever else it touches
   function sfu_pkt_t packet_on(int kind, int index);
     if (kind <= 2)
-      return make_packet(1'b1, index, env.rng.percent(80), env.rng.below(OWN), random_length(),
-                         2'(env.rng.below(4)));
-    return make_packet(env.rng.percent(80), env.rng.below(OWN), 1'b1, index, random_length(),
-                       2'(env.rng.below(4)));
+      return make_packet(1'b1, index, chance(80), draw(OWN), random_length(), any_color());
+    return make_packet(chance(80), draw(OWN), 1'b1, index, random_length(), any_color());
   endfunction
 
   // One case. With exact set, the doorbell is performed in the cycle before
   // edge D, chosen so that edges D and D+1 are idle where the plan allows
   // and D+2 is the operation's slot.
-  task automatic one_case(int kind, int distance, bit exact);
+  task automatic one_case(int kind, longint distance, bit exact);
     sfu_desc_t d;
     sfu_desc_t check_desc;
     sfu_cpl_t cpl;
@@ -749,22 +833,23 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
     bit [1:0] resp;
     bit ok;
     int index;
-    int lead;
-    int op_at;
-    int packet_at;
+    longint lead;
+    longint op_at;
+    longint packet_at;
     longint start;
     longint door;
     longint op_slot;
+    string text;
 
-    index = env.rng.below(OWN);
+    index = draw(OWN);
     d = op_of(kind, index);
 
     // Items: a lead of packets, then the packet and the operation, then more
     // traffic and a last packet on the index at distance 8 or more
-    lead = 8 + env.rng.below(4);
+    lead = 8 + longint'(draw(4));
     items.delete();
     items.push_back(item_packet(packet_on(kind, index)));
-    for (int i = 1; i < lead; i++) items.push_back(item_filler());
+    for (longint i = 1; i < lead; i++) items.push_back(item_filler());
     if (op_after) begin
       packet_at = lead;
       op_at = lead + distance;
@@ -772,10 +857,10 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
       op_at = lead;
       packet_at = lead + distance;
     end
-    for (int i = lead; i <= lead + distance + 8; i++) begin
+    for (longint i = lead; i <= lead + distance + 8; i++) begin
       if (i == packet_at) items.push_back(item_packet(packet_on(kind, index)));
       else if (i == op_at) items.push_back(item_idle());
-      else if (i > op_at && env.rng.percent(25)) items.push_back(item_idle());
+      else if (i > op_at && chance(25)) items.push_back(item_idle());
       else items.push_back(item_filler());
     end
     items.push_back(item_packet(packet_on(kind, index)));
@@ -791,37 +876,46 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
       // completion poller off the bus
       env.completions_stop();
       stage(d);
-      start = clear_of_refresh(env.stamp() + 6, items.size());
-      door = start + op_at - 2;
-      for (int i = op_at - 2; i < op_at; i++) begin
+      start = clear_of_refresh(env.stamp() + 6, longint'(items.size()));
+      door  = start + op_at - 2;
+      for (longint i = op_at - 2; i < op_at; i++) begin
         if (i != packet_at) items[i] = item_idle();
       end
       place_at(start, items, 1'b1);
       doorbell_at(d, door, 1'b0, 12'h000, axi);
       env.completions_start();
-      sfu_log::check(axi.bresp == AXI_OKAY, $sformatf("%s: doorbell of %s answered %0d", name,
-                                                      sfu_desc_text(d), axi.bresp));
+      sfu_log::check(axi.bresp == AXI_OKAY, $sformatf(
+                     "%s: doorbell of %s answered %0d", name, sfu_desc_text(d), axi.bresp));
     end else begin
       d.tag = env.sw.new_tag();
       env.poller.want(d.tag);
       env.ring(d, resp);
-      sfu_log::check(resp == AXI_OKAY, $sformatf("%s: doorbell of %s answered %0d", name,
-                                                 sfu_desc_text(d), resp));
+      sfu_log::check(resp == AXI_OKAY, $sformatf(
+                     "%s: doorbell of %s answered %0d", name, sfu_desc_text(d), resp));
       start = env.stamp() + 3;
-      door = env.sw.last_doorbell_slot;
+      door  = env.sw.last_doorbell_slot;
       if (start + op_at < door + 2) start = door + 2 - op_at;
-      start = clear_of_refresh(start, items.size());
+      start = clear_of_refresh(start, longint'(items.size()));
       place_at(start, items, 1'b1);
     end
     op_slot = start + op_at;
 
     env.wait_completion(d.tag, cpl, ok);
+    text = sfu_desc_text(d);
     sfu_log::check(ok && cpl.status == SFU_STATUS_OK, $sformatf(
-                   "%s: %s completed with status %0d", name, sfu_desc_text(d), cpl.status));
+                   "%s: %s completed with status %0d", name, text, cpl.status));
     sfu_log::check(longint'(cpl.stamp) == op_slot, $sformatf(
                    "%s: %s at distance %0d %s the packet, doorbell before edge %0d: %s %0d, %s %0d",
-                   name, sfu_desc_text(d), distance, op_after ? "after" : "before", door,
-                   "slot", cpl.stamp, "expected", op_slot));
+                   name,
+                   text,
+                   distance,
+                   op_after ? "after" : "before",
+                   door,
+                   "slot",
+                   cpl.stamp,
+                   "expected",
+                   op_slot
+                   ));
     wait_script();
 
     // The index read back, so that writes and clears show in a completion
@@ -844,8 +938,8 @@ class dem_sfu_test_fwd_op extends dem_sfu_directed_test;
       end
     end
     while (kinds.size() > 0) begin
-      pick = env.rng.below(kinds.size());
-      one_case(kinds[pick], distances[pick], env.rng.percent(50));
+      pick = draw(kinds.size());
+      one_case(kinds[pick], longint'(distances[pick]), chance(50));
       kinds.delete(pick);
       distances.delete(pick);
     end
@@ -869,6 +963,7 @@ class dem_sfu_test_ctr_clear_traffic extends dem_sfu_directed_test;
     bit [15:0] tags[$];
     int counter;
     int reads;
+    int count;
     longint unsigned sum_packets;
     longint unsigned sum_bytes;
     longint unsigned sent_packets;
@@ -876,7 +971,7 @@ class dem_sfu_test_ctr_clear_traffic extends dem_sfu_directed_test;
 
     filler(OWN);
     set_meters(4);
-    counter = env.rng.below(OWN);
+    counter = draw(OWN);
 
     // Every packet on the counter, with idle cycles only where requested
     env.gen.hot_ctr = {counter};
@@ -892,7 +987,8 @@ class dem_sfu_test_ctr_clear_traffic extends dem_sfu_directed_test;
     reads = 0;
     for (int round = 0; round < 30; round++) begin
       tags.delete();
-      repeat (1 + env.rng.below(3)) begin
+      count = 1 + draw(3);
+      repeat (count) begin
         d = sfu_make_desc(SFU_OP_CTR_READ, counter);
         d.clear = 1'b1;
         d.tag = env.sw.new_tag();
@@ -909,7 +1005,7 @@ class dem_sfu_test_ctr_clear_traffic extends dem_sfu_directed_test;
         sum_bytes += cpl.bytes;
         reads++;
       end
-      env.wait_cycles(env.rng.below(60));
+      env.wait_cycles(draw(60));
     end
 
     // Traffic stopped, then the final read without clear
@@ -920,16 +1016,24 @@ class dem_sfu_test_ctr_clear_traffic extends dem_sfu_directed_test;
     d = sfu_make_desc(SFU_OP_CTR_READ, counter);
     env.run_op(d, cpl);
     watch.tally(counter, 0, watch.last, sent_packets, sent_bytes);
-    sfu_log::check(sum_packets + cpl.packets == sent_packets &&
-                   sum_bytes + cpl.bytes == sent_bytes, $sformatf(
+    sfu_log::check(sum_packets + cpl.packets == sent_packets && sum_bytes + cpl.bytes == sent_bytes,
+                   $sformatf(
                    "%s: %0d clearing reads sum %0d packets %0d bytes, final read %0d %0d, %s %0d %0d",
-                   name, reads, sum_packets, sum_bytes, cpl.packets, cpl.bytes, "sent",
-                   sent_packets, sent_bytes));
-    sfu_log::check(sent_packets > 1000 && reads >= 30, $sformatf(
-                   "%s: only %0d packets on counter %0d and %0d reads", name, sent_packets,
-                   counter, reads));
-    $display("%s: counter %0d, %0d clearing reads, %0d packets and %0d bytes sent", name,
-             counter, reads, sent_packets, sent_bytes);
+                   name,
+                   reads,
+                   sum_packets,
+                   sum_bytes,
+                   cpl.packets,
+                   cpl.bytes,
+                   "sent",
+                   sent_packets,
+                   sent_bytes
+                   ));
+    sfu_log::check(
+        sent_packets > 1000 && reads >= 30, $sformatf(
+        "%s: only %0d packets on counter %0d and %0d reads", name, sent_packets, counter, reads));
+    $display("%s: counter %0d, %0d clearing reads, %0d packets and %0d bytes sent", name, counter,
+             reads, sent_packets, sent_bytes);
   endtask
 endclass
 
@@ -949,11 +1053,12 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
   endfunction
 
   // A flow on the meter: one 1,500-byte packet every spacing cycles
-  task automatic flow(int meter, int packets, int spacing);
+  task automatic send_flow(int meter, int packets, int spacing);
     sfu_item_t items[$];
+    sfu_pkt_t  p;
     for (int i = 0; i < packets; i++) begin
-      items.push_back(item_packet(make_packet(env.rng.percent(50), env.rng.below(OWN), 1'b1, meter,
-                                              1500, 2'(env.rng.below(4)))));
+      p = make_packet(chance(50), draw(OWN), 1'b1, meter, 1500, any_color());
+      items.push_back(item_packet(p));
       for (int j = 1; j < spacing; j++) items.push_back(item_filler());
     end
     place_at(env.stamp() + 3, items);
@@ -964,7 +1069,7 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
   // how many had the color
   function void colors_in(int meter, longint first, longint upto, bit [1:0] color,
                           output int unsigned packets, output int unsigned matching);
-    packets = 0;
+    packets  = 0;
     matching = 0;
     for (longint s = first; s <= upto && s <= watch.last; s++) begin
       if (watch.valid[s] && watch.packet[s].mtr_en && int'(watch.packet[s].mtr_index) == meter &&
@@ -980,6 +1085,7 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
     sfu_cpl_t cpl;
     sfu_cpl_t state;
     sfu_item_t items[$];
+    sfu_pkt_t p;
     int meter;
     int length;
     longint read_slot;
@@ -990,21 +1096,21 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
     int unsigned matching;
 
     // 10 and 20 Mb/s with 1 MiB bursts, full
-    meter = env.rng.below(OWN);
+    meter = draw(OWN);
     d = sfu_make_mtr_set(meter, SFU_RATE_10M, RATE_20M, MIB, MIB, 1'b1, 1'b0, 1'b1);
     run_op_idle(d, cpl);
 
     // Emptied at line rate, then by ever shorter packets until one byte is red
     items.delete();
     repeat (70) begin
-      items.push_back(item_packet(make_packet(1'b1, env.rng.below(OWN), 1'b1, meter, 16383,
-                                              2'(env.rng.below(4)))));
+      p = make_packet(1'b1, draw(OWN), 1'b1, meter, 16383, any_color());
+      items.push_back(item_packet(p));
     end
     length = 8192;
     while (length >= 1) begin
       repeat (3) begin
-        items.push_back(item_packet(make_packet(1'b1, env.rng.below(OWN), 1'b1, meter, length,
-                                                2'(env.rng.below(4)))));
+        p = make_packet(1'b1, draw(OWN), 1'b1, meter, length, any_color());
+        items.push_back(item_packet(p));
       end
       length = length / 2;
     end
@@ -1012,7 +1118,7 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
     wait_script();
 
     // 100 Gb/s of 1,500-byte packets is one every 54 cycles
-    flow(meter, 5, 54);
+    send_flow(meter, 5, 54);
     d = sfu_make_desc(SFU_OP_MTR_READ, meter);
     run_op_idle(d, state);
     read_slot = longint'(state.stamp);
@@ -1022,30 +1128,38 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
     // Retuned to 21 Mb/s without fill: the peak bucket refills at 21 Mb/s
     // from a few bytes, so no 1,500-byte packet can pass for about 250,000
     // cycles, and the flow stays red
-    flow(meter, 5, 54);
+    send_flow(meter, 5, 54);
     d = sfu_make_mtr_set(meter, SFU_RATE_10M, RATE_21M, MIB, MIB, 1'b1, 1'b0, 1'b0);
     run_op_idle(d, cpl);
     no_fill_slot = longint'(cpl.stamp);
-    flow(meter, 20, 54);
-    flow(meter, 200, 1);
-    flow(meter, 10, 54);
+    send_flow(meter, 20, 54);
+    send_flow(meter, 200, 1);
+    send_flow(meter, 10, 54);
     safe_until = read_slot + longint'(((64'd1500 << SFU_FRAC_BITS) - 64'(state.tp)) / 64'(RATE_21M));
     colors_in(meter, no_fill_slot + 1, safe_until, SFU_RED, packets, matching);
     sfu_log::check(packets >= 230 && matching == packets, $sformatf(
-                   "%s: after MTR_SET without fill %0d of %0d packets on meter %0d red", name,
-                   matching, packets, meter));
+                   "%s: after MTR_SET without fill %0d of %0d packets on meter %0d red",
+                   name,
+                   matching,
+                   packets,
+                   meter
+                   ));
 
     // Retuned with fill: both buckets full, so the next hundred or so packets
     // of 1,500 bytes are green
     d = sfu_make_mtr_set(meter, SFU_RATE_10M, RATE_21M, MIB, MIB, 1'b1, 1'b0, 1'b1);
     run_op_idle(d, cpl);
     fill_slot = longint'(cpl.stamp);
-    flow(meter, 100, 1);
-    flow(meter, 5, 54);
+    send_flow(meter, 100, 1);
+    send_flow(meter, 5, 54);
     colors_in(meter, fill_slot + 1, fill_slot + 300, SFU_GREEN, packets, matching);
     sfu_log::check(packets >= 100 && matching == packets, $sformatf(
-                   "%s: after MTR_SET with fill %0d of %0d packets on meter %0d green", name,
-                   matching, packets, meter));
+                   "%s: after MTR_SET with fill %0d of %0d packets on meter %0d green",
+                   name,
+                   matching,
+                   packets,
+                   meter
+                   ));
     d = sfu_make_desc(SFU_OP_MTR_READ, meter);
     run_op_idle(d, cpl);
   endtask
@@ -1063,20 +1177,20 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
     env.head_honor(1'b1);
     env.upstream_idle(2);
     for (int i = 0; i < 40; i++) begin
-      meter = env.rng.below(4);
-      if (env.rng.percent(20)) begin
+      meter = draw(4);
+      if (chance(20)) begin
         d = sfu_make_desc(SFU_OP_MTR_READ, meter);
         env.run_op(d, cpl);
       end else begin
-        d = meter_config(meter, env.rng.percent(50));
+        d = meter_config(meter, chance(50));
         env.run_op(d, cpl);
-        sfu_log::check(cpl.status == SFU_STATUS_OK, $sformatf("%s: %s status %0d", name,
-                                                              sfu_desc_text(d), cpl.status));
+        sfu_log::check(cpl.status == SFU_STATUS_OK, $sformatf(
+                       "%s: %s status %0d", name, sfu_desc_text(d), cpl.status));
         d.tag = cpl.tag;
         sets.push_back(d);
         set_slots.push_back(longint'(cpl.stamp));
       end
-      env.wait_cycles(env.rng.below(100));
+      env.wait_cycles(draw(100));
     end
     env.head(1'b0);
     env.upstream_idle(0);
@@ -1113,18 +1227,29 @@ class dem_sfu_test_mtr_set_traffic extends dem_sfu_directed_test;
         if (watch.valid[s] && watch.packet[s].mtr_en && int'(watch.packet[s].mtr_index) == meter)
         begin
           if (!sets[i].enable) begin
-            sfu_log::check(!watch.result[s].metered &&
-                           watch.result[s].color == watch.packet[s].color, $sformatf(
-                           "%s: packet of stamp %0d on disabled meter %0d: color %0d metered %0d",
-                           name, s, meter, watch.result[s].color, watch.result[s].metered));
+            sfu_log::check(
+                !watch.result[s].metered && watch.result[s].color == watch.packet[s].color,
+                $sformatf(
+                "%s: packet of stamp %0d on disabled meter %0d: color %0d metered %0d",
+                name,
+                s,
+                meter,
+                watch.result[s].color,
+                watch.result[s].metered
+                ));
             checked++;
           end else if ((sets[i].fill || !enabled[meter]) &&
                        32'(watch.packet[s].length) <= sets[i].cbs &&
                        32'(watch.packet[s].length) <= sets[i].pbs &&
                        (!sets[i].aware || watch.packet[s].color == SFU_GREEN)) begin
-            sfu_log::check(watch.result[s].metered && watch.result[s].color == SFU_GREEN,
-                           $sformatf("%s: packet of stamp %0d on meter %0d just filled: %s %0d",
-                                     name, s, meter, "color", watch.result[s].color));
+            sfu_log::check(watch.result[s].metered && watch.result[s].color == SFU_GREEN, $sformatf(
+                           "%s: packet of stamp %0d on meter %0d just filled: %s %0d",
+                           name,
+                           s,
+                           meter,
+                           "color",
+                           watch.result[s].color
+                           ));
             checked++;
           end
           break;
@@ -1148,7 +1273,7 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
   function new(string name, bit honored);
     super.new(name);
     this.honored = honored;
-    max_cycles = 600_000;
+    max_cycles   = 600_000;
   endfunction
 
   // STATUS and CNT_REFRESH_DROP against the walk, where it stood still around the read
@@ -1156,19 +1281,31 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
     bit [31:0] status;
     bit [31:0] drops;
     longint slot;
+    bit due_bit;
+    int meter;
     read_at_slot(SFU_REG_STATUS, status, slot);
     if (slot >= 2 && watch.runs_after[slot] == watch.runs_after[slot-2] &&
         watch.waiting_after[slot] == watch.waiting_after[slot-2]) begin
-      sfu_log::check(status[0] && status[1] == (watch.waiting_after[slot] || due(slot + 1)) &&
-                     int'(status[31:16]) == int'(watch.runs_after[slot] % SFU_METERS), $sformatf(
-                     "%s: STATUS %h after stamp %0d, walk %0d runs, REFRESH due %0d", name, status,
-                     slot, watch.runs_after[slot], watch.waiting_after[slot]));
+      due_bit = watch.waiting_after[slot] || due(slot + 1);
+      meter   = int'(watch.runs_after[slot] % METER_COUNT);
+      sfu_log::check(status[0] && status[1] == due_bit && int'(status[31:16]) == meter, $sformatf(
+                     "%s: STATUS %h after stamp %0d, walk %0d runs, REFRESH due %0d",
+                     name,
+                     status,
+                     slot,
+                     watch.runs_after[slot],
+                     watch.waiting_after[slot]
+                     ));
     end
     read_at_slot(SFU_REG_CNT_REFRESH_DROP, drops, slot);
     if (slot >= 2 && watch.drops_after[slot] == watch.drops_after[slot-2]) begin
       sfu_log::check(longint'(drops) == watch.drops_after[slot], $sformatf(
-                     "%s: CNT_REFRESH_DROP %0d after stamp %0d, %0d dropped", name, drops, slot,
-                     watch.drops_after[slot]));
+                     "%s: CNT_REFRESH_DROP %0d after stamp %0d, %0d dropped",
+                     name,
+                     drops,
+                     slot,
+                     watch.drops_after[slot]
+                     ));
     end
   endtask
 
@@ -1234,15 +1371,19 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
 
     // Probes: meter 0 after 2^T + 300 cycles, 1 after exactly 2^T, 2 after
     // 2^T - 1, 3 after 2^T + 1
-    gap = '{(1 << SFU_TS_BITS) + 300, 1 << SFU_TS_BITS, (1 << SFU_TS_BITS) - 1,
-            (1 << SFU_TS_BITS) + 1};
+    gap = '{
+        (1 << SFU_TS_BITS) + 300,
+        1 << SFU_TS_BITS,
+        (1 << SFU_TS_BITS) - 1,
+        (1 << SFU_TS_BITS) + 1
+    };
     for (int i = 0; i < 4; i++) probe_stamp[i] = last[i] + gap[i];
 
     // Walk and drops checked along the way, and with requests honored an
     // operation rung that REFRESHes keep from running
     waiting_tag = '0;
     for (int i = 0; i < 8; i++) begin
-      env.wait_cycles(7000 + env.rng.below(500));
+      env.wait_cycles(7000 + draw(500));
       check_walk();
       if (i == 2 && honored) begin
         d = sfu_make_desc(SFU_OP_MTR_READ, 9);
@@ -1264,8 +1405,8 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
     for (longint s = first_probe; s <= final_probe; s++) begin
       items.push_back(item_filler());
       for (int i = 0; i < 4; i++) begin
-        if (probe_stamp[i] == s) items[items.size() - 1] =
-            item_packet(make_packet(1'b1, i, 1'b1, i, 16383, SFU_GREEN));
+        if (probe_stamp[i] == s)
+          items[items.size()-1] = item_packet(make_packet(1'b1, i, 1'b1, i, 16383, SFU_GREEN));
       end
     end
     place_at(first_probe, items);
@@ -1283,7 +1424,10 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
       env.wait_completion(waiting_tag, cpl, ok);
       sfu_log::check(ok && longint'(cpl.stamp) > final_probe, $sformatf(
                      "%s: MTR_READ rung in the starvation ran at stamp %0d, before it ended at %0d",
-                     name, cpl.stamp, final_probe));
+                     name,
+                     cpl.stamp,
+                     final_probe
+                     ));
     end
     env.wait_cycles(200);
     check_walk();
@@ -1293,8 +1437,8 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
     env.wait_cycles(20);
     items.delete();
     for (int i = 0; i < 40; i++) begin
-      items.push_back(item_packet(make_packet(1'b1, 4 + i % 8, 1'b1, 4 + i % 8, random_length(),
-                                              2'(env.rng.below(4)))));
+      items.push_back(item_packet(
+                      make_packet(1'b1, 4 + i % 8, 1'b1, 4 + i % 8, random_length(), any_color())));
     end
     place_at(env.stamp() + 3, items);
     wait_script();
@@ -1312,15 +1456,21 @@ class dem_sfu_test_starve extends dem_sfu_directed_test;
     if (honored) expected = '{SFU_GREEN, SFU_GREEN, SFU_GREEN, SFU_GREEN};
     else expected = '{SFU_RED, SFU_RED, SFU_GREEN, SFU_RED};
     foreach (probe_stamp[i]) begin
-      sfu_log::check(watch.has_result.exists(probe_stamp[i]) &&
-                     watch.valid[probe_stamp[i]] && watch.has_result[probe_stamp[i]] &&
-                     watch.result[probe_stamp[i]].color == expected[i], $sformatf(
-                     "%s: probe of meter %0d at stamp %0d: color %0d, expected %0d", name, i,
-                     probe_stamp[i], watch.result[probe_stamp[i]].color, expected[i]));
+      sfu_log::check(watch.has_result.exists(probe_stamp[i]
+                     ) && watch.valid[probe_stamp[i]] && watch.has_result[probe_stamp[i]] &&
+                         watch.result[probe_stamp[i]].color == expected[i],
+                     $sformatf(
+                     "%s: probe of meter %0d at stamp %0d: color %0d, expected %0d",
+                     name,
+                     i,
+                     probe_stamp[i],
+                     watch.result[probe_stamp[i]].color,
+                     expected[i]
+                     ));
     end
-    sfu_log::check(watch.drops_after[starve_end] > 1000, $sformatf(
-                   "%s: only %0d REFRESHes dropped in the starvation", name,
-                   watch.drops_after[starve_end]));
+    sfu_log::check(
+        watch.drops_after[starve_end] > 1000, $sformatf(
+        "%s: only %0d REFRESHes dropped in the starvation", name, watch.drops_after[starve_end]));
     $display("%s: %0d REFRESHes run and %0d dropped by stamp %0d", name,
              watch.runs_after[watch.last], watch.drops_after[watch.last], watch.last);
   endfunction
@@ -1351,7 +1501,7 @@ class dem_sfu_test_slot_full_cpl extends dem_sfu_directed_test;
     bit [1:0] resp;
     env.poller.read_head(found, cpl, info_slot, ok);
     sfu_log::check(found && ok, $sformatf("%s: no completion to pop", name));
-    env.axi.write(SFU_REG_CPL_POP, 32'(env.rng.next()), 4'hF, resp, slot, lost);
+    env.axi.write(SFU_REG_CPL_POP, 32'(draw_word()), 4'hF, resp, slot, lost);
     sfu_log::check(resp == AXI_OKAY && !lost, $sformatf("%s: CPL_POP answered %0d", name, resp));
     effect = slot + 1;
     if (found) env.poller.deliver(cpl, info_slot);
@@ -1362,15 +1512,28 @@ class dem_sfu_test_slot_full_cpl extends dem_sfu_directed_test;
     longint first;
     int got_commands;
     int got_completions;
+    int unsigned requests;
     first = env.stamp() + 1;
     env.wait_cycles(cycles);
-    sfu_log::check(watch.requests_for_ops(first, env.stamp()) == 0, $sformatf(
-                   "%s: %0d slot requests with no REFRESH due in stamps %0d to %0d, %s", name,
-                   watch.requests_for_ops(first, env.stamp()), first, env.stamp(), what));
+    requests = watch.requests_for_ops(first, env.stamp());
+    sfu_log::check(requests == 0, $sformatf(
+                   "%s: %0d slot requests with no REFRESH due in stamps %0d to %0d, %s",
+                   name,
+                   requests,
+                   first,
+                   env.stamp(),
+                   what
+                   ));
     levels(got_commands, got_completions);
     sfu_log::check(got_commands == commands && got_completions == completions, $sformatf(
-                   "%s: LEVELS %0d commands %0d completions, expected %0d and %0d, %s", name,
-                   got_commands, got_completions, commands, completions, what));
+                   "%s: LEVELS %0d commands %0d completions, expected %0d and %0d, %s",
+                   name,
+                   got_commands,
+                   got_completions,
+                   commands,
+                   completions,
+                   what
+                   ));
   endtask
 
   // A request within 16 cycles of the pop, then the queue full again
@@ -1382,9 +1545,18 @@ class dem_sfu_test_slot_full_cpl extends dem_sfu_directed_test;
     request = watch.first_request(effect);
     sfu_log::check(request >= effect + 1 && request <= effect + 16, $sformatf(
                    "%s: first slot request at stamp %0d after a CPL_POP effective at %0d, %s",
-                   name, request, effect, what));
-    if (request >= 0) $display("%s: request sampled %0d edges after the CPL_POP took effect, %s",
-                               name, request - effect, what);
+                   name,
+                   request,
+                   effect,
+                   what
+                   ));
+    if (request >= 0)
+      $display(
+          "%s: request sampled %0d edges after the CPL_POP took effect, %s",
+          name,
+          request - effect,
+          what
+      );
     for (int i = 0; i < 100; i++) begin
       levels(commands, completions);
       if (completions == SFU_CPL_DEPTH) break;
@@ -1407,7 +1579,7 @@ class dem_sfu_test_slot_full_cpl extends dem_sfu_directed_test;
 
     // Eight reads fill the completion queue
     for (int i = 0; i < SFU_CPL_DEPTH; i++) begin
-      d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
+      d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
       d.tag = env.sw.new_tag();
       env.ring(d, resp);
     end
@@ -1416,20 +1588,20 @@ class dem_sfu_test_slot_full_cpl extends dem_sfu_directed_test;
       if (completions == SFU_CPL_DEPTH) break;
       env.wait_cycles(10);
     end
-    sfu_log::check(commands == 0 && completions == SFU_CPL_DEPTH, $sformatf(
-                   "%s: LEVELS %0d commands %0d completions after eight reads", name, commands,
-                   completions));
+    sfu_log::check(
+        commands == 0 && completions == SFU_CPL_DEPTH, $sformatf(
+        "%s: LEVELS %0d commands %0d completions after eight reads", name, commands, completions));
 
     // A valid operation, a BADCMD and two more valid ones wait behind it
-    d = sfu_make_desc(SFU_OP_CTR_WRITE, env.rng.below(OWN));
+    d = sfu_make_desc(SFU_OP_CTR_WRITE, draw(OWN));
     d.packets = 64'd1000;
     d.bytes = 64'd64000;
     env.ring(d, resp);
     d = sfu_make_desc(4'd0, 0);
     env.ring(d, resp);
-    d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(OWN));
+    d = sfu_make_desc(SFU_OP_MTR_READ, draw(OWN));
     env.ring(d, resp);
-    d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
+    d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
     env.ring(d, resp);
     expect_blocked(300, 4, SFU_CPL_DEPTH, "with the completion queue full and packets only");
     env.upstream_idle(5);
@@ -1479,7 +1651,7 @@ class dem_sfu_test_slot_init extends dem_sfu_directed_test;
     env.head(1'b1, 14);
     env.head_honor(1'b1);
     env.upstream_idle(3);
-    env.wait_cycles(env.rng.range(4, 12));
+    env.wait_cycles(draw_range(4, 12));
     env.reset_release();
   endtask
 
@@ -1492,6 +1664,7 @@ class dem_sfu_test_slot_init extends dem_sfu_directed_test;
     bit ok;
     sfu_item_t items[$];
     longint request;
+    int unsigned early;
 
     idle_around_end = seed[0];
     env.wait_stamp(0);
@@ -1512,51 +1685,58 @@ class dem_sfu_test_slot_init extends dem_sfu_directed_test;
     env.ring(d, resp);
     d = sfu_make_desc(SFU_OP_MTR_READ, SFU_METERS);
     env.ring(d, resp);
-    sfu_log::check(env.sw.doorbells == 5, $sformatf("%s: %0d of 5 doorbells taken", name,
-                                                   env.sw.doorbells));
+    sfu_log::check(env.sw.doorbells == 5, $sformatf(
+                   "%s: %0d of 5 doorbells taken", name, env.sw.doorbells));
     env.sw.read_ok(SFU_REG_LEVELS, value);
     sfu_log::check(value[3:0] == 5 && value[11:8] == 0, $sformatf(
                    "%s: LEVELS %h during the sweep", name, value));
     env.sw.read_ok(SFU_REG_STATUS, value);
     sfu_log::check(!value[0], $sformatf("%s: STATUS %h during the sweep", name, value));
-    sfu_log::check(env.stamp() < SFU_INIT_LENGTH - 100, $sformatf(
+    sfu_log::check(env.stamp() < INIT - 100, $sformatf(
                    "%s: doorbells took until stamp %0d", name, env.stamp()));
 
     // Packets only near the end of the sweep, so the first request is not
     // held back by an idle cycle; on odd seeds idle cycles around its end
-    env.wait_stamp(SFU_INIT_LENGTH - 80);
+    env.wait_stamp(INIT - 80);
     env.upstream_idle(0);
     if (idle_around_end) begin
       repeat (6) items.push_back(item_idle());
-      place_at(SFU_INIT_LENGTH - 2, items);
+      place_at(INIT - 2, items);
     end
     // The first REFRESH falls due at edge I, so it is due in the cycle
     // before, and with packets in the 15 cycles before that the first
     // request is high in the cycle after edge I
-    env.wait_stamp(SFU_INIT_LENGTH + 60);
-    sfu_log::check(watch.requests_in(0, SFU_INIT_LENGTH) == 0, $sformatf(
-                   "%s: %0d slot requests before stamp %0d", name,
-                   watch.requests_in(0, SFU_INIT_LENGTH), SFU_INIT_LENGTH + 1));
+    env.wait_stamp(INIT + 60);
+    early = watch.requests_in(0, INIT);
+    sfu_log::check(early == 0, $sformatf(
+                   "%s: %0d slot requests before stamp %0d", name, early, INIT + 1));
     request = watch.first_request(0);
     if (!idle_around_end) begin
-      sfu_log::check(request == SFU_INIT_LENGTH + 1, $sformatf(
+      sfu_log::check(request == INIT + 1, $sformatf(
                      "%s: first slot request sampled at stamp %0d, the sweep ended after %0d",
-                     name, request, SFU_INIT_LENGTH - 1));
+                     name,
+                     request,
+                     INIT - 1
+                     ));
     end
 
     // Idle cycles made upstream, because at an 8-cycle refresh period a
     // REFRESH takes every requested one
-    if (SFU_REFRESH_PERIOD < 16) env.upstream_idle(10);
+    if (PERIOD < 16) env.upstream_idle(10);
 
     // The first operation moves to the issue register at the first edge
     // after the sweep, so it takes the idle slot that follows
     env.wait_completion(first_tag, cpl, ok);
     if (idle_around_end) begin
-      sfu_log::check(ok && longint'(cpl.stamp) == SFU_INIT_LENGTH + 1, $sformatf(
-                     "%s: first operation in slot %0d, idle slots %0d to %0d", name, cpl.stamp,
-                     SFU_INIT_LENGTH - 2, SFU_INIT_LENGTH + 3));
+      sfu_log::check(ok && longint'(cpl.stamp) == INIT + 1, $sformatf(
+                     "%s: first operation in slot %0d, idle slots %0d to %0d",
+                     name,
+                     cpl.stamp,
+                     INIT - 2,
+                     INIT + 3
+                     ));
     end
-    sfu_log::check(ok && longint'(cpl.stamp) >= SFU_INIT_LENGTH, $sformatf(
+    sfu_log::check(ok && longint'(cpl.stamp) >= INIT, $sformatf(
                    "%s: first operation in slot %0d, in the sweep", name, cpl.stamp));
     env.drain();
     env.head(1'b0);
@@ -1588,7 +1768,7 @@ class dem_sfu_test_init_packets extends dem_sfu_directed_test;
     env.gen.index_high = SFU_COUNTERS - 1;
     env.gen.gap_percent = 0;
     env.traffic(1'b1);
-    env.wait_cycles(env.rng.range(4, 12));
+    env.wait_cycles(draw_range(4, 12));
     env.reset_release();
   endtask
 
@@ -1601,28 +1781,29 @@ class dem_sfu_test_init_packets extends dem_sfu_directed_test;
     longint read_at;
     longint unsigned packets;
     longint unsigned bytes;
+    string message;
 
     // The last two init-time packets and the first two normal ones on one counter
     for (int i = 0; i < 4; i++) begin
-      items.push_back(item_packet(make_packet(1'b1, COUNTER, 1'b1, COUNTER, random_length(),
-                                              2'(env.rng.below(4)))));
+      items.push_back(item_packet(
+                      make_packet(1'b1, COUNTER, 1'b1, COUNTER, random_length(), any_color())));
     end
-    place_at(SFU_INIT_LENGTH - 2, items);
+    place_at(INIT - 2, items);
 
     // STATUS bit 0 rises in the cycle after the last init edge: a read
     // performed in that cycle sees it, one a cycle earlier does not
-    read_at = seed[0] ? SFU_INIT_LENGTH - 1 : SFU_INIT_LENGTH - 2;
+    read_at = seed[0] ? INIT - 1 : INIT - 2;
     axi_at(-1, 12'h000, 0, read_at, SFU_REG_STATUS, axi);
-    sfu_log::check(axi.done && axi.rdata[0] == (read_at == SFU_INIT_LENGTH - 1), $sformatf(
-                   "%s: STATUS %h read in the cycle after the edge of stamp %0d", name,
-                   axi.rdata, read_at));
+    sfu_log::check(
+        axi.done && axi.rdata[0] == (read_at == INIT - 1), $sformatf(
+        "%s: STATUS %h read in the cycle after the edge of stamp %0d", name, axi.rdata, read_at));
     env.completions_start();
-    env.wait_stamp(SFU_INIT_LENGTH + 40);
+    env.wait_stamp(INIT + 40);
 
     // CNT_INIT counts every init-time packet
     env.read_count(SFU_REG_CNT_INIT_LO, count);
-    sfu_log::check(count == 64'(SFU_INIT_LENGTH), $sformatf("%s: CNT_INIT %0d, expected %0d",
-                                                            name, count, SFU_INIT_LENGTH));
+    message = $sformatf("%s: CNT_INIT %0d, expected %0d", name, count, INIT);
+    sfu_log::check(count == 64'(INIT), message);
 
     // Then the counter and its meter in normal operation
     filler(OWN);
@@ -1631,7 +1812,13 @@ class dem_sfu_test_init_packets extends dem_sfu_directed_test;
     watch.tally(COUNTER, 0, longint'(cpl.stamp) - 1, packets, bytes);
     sfu_log::check(cpl.packets == packets && cpl.bytes == bytes, $sformatf(
                    "%s: counter %0d reads %0d packets %0d bytes, %0d and %0d normal ones sent",
-                   name, COUNTER, cpl.packets, cpl.bytes, packets, bytes));
+                   name,
+                   COUNTER,
+                   cpl.packets,
+                   cpl.bytes,
+                   packets,
+                   bytes
+                   ));
     d = meter_config(COUNTER, 1'b1);
     d.enable = 1'b1;
     run_op_idle(d, cpl);
@@ -1643,8 +1830,9 @@ class dem_sfu_test_init_packets extends dem_sfu_directed_test;
 
   function void directed_checks();
     int unsigned init_results;
-    for (longint s = 0; s < SFU_INIT_LENGTH; s++) begin
-      if (!watch.valid.exists(s) || !watch.valid[s]) begin
+    init_results = 0;
+    for (longint s = 0; s < INIT; s++) begin
+      if (!watch.packet_at(s)) begin
         sfu_log::error($sformatf("%s: no packet at init stamp %0d", name, s));
         break;
       end
@@ -1652,20 +1840,32 @@ class dem_sfu_test_init_packets extends dem_sfu_directed_test;
       init_results++;
       if (watch.result[s].color != watch.packet[s].color || watch.result[s].counted ||
           watch.result[s].metered) begin
-        sfu_log::error($sformatf("%s: init-time packet of stamp %0d: color %0d of %0d, %s %0d %0d",
-                                 name, s, watch.result[s].color, watch.packet[s].color,
-                                 "counted and metered", watch.result[s].counted,
-                                 watch.result[s].metered));
+        sfu_log::error($sformatf(
+                       "%s: init-time packet of stamp %0d: color %0d of %0d, %s %0d %0d",
+                       name,
+                       s,
+                       watch.result[s].color,
+                       watch.packet[s].color,
+                       "counted and metered",
+                       watch.result[s].counted,
+                       watch.result[s].metered
+                       ));
         break;
       end
     end
-    sfu_log::check(init_results == SFU_INIT_LENGTH, $sformatf(
-                   "%s: %0d init-time results of %0d", name, init_results, SFU_INIT_LENGTH));
-    for (longint s = SFU_INIT_LENGTH; s < SFU_INIT_LENGTH + 2; s++) begin
-      sfu_log::check(watch.has_result.exists(s) && watch.result[s].counted &&
-                     !watch.result[s].metered && watch.result[s].color == watch.packet[s].color,
-                     $sformatf("%s: first normal packets: stamp %0d counted %0d metered %0d",
-                               name, s, watch.result[s].counted, watch.result[s].metered));
+    sfu_log::check(longint'(init_results) == INIT, $sformatf(
+                   "%s: %0d init-time results of %0d", name, init_results, INIT));
+    for (longint s = INIT; s < INIT + 2; s++) begin
+      sfu_log::check(watch.has_result.exists(s
+                     ) && watch.result[s].counted && !watch.result[s].metered &&
+                         watch.result[s].color == watch.packet[s].color,
+                     $sformatf(
+                     "%s: first normal packets: stamp %0d counted %0d metered %0d",
+                     name,
+                     s,
+                     watch.result[s].counted,
+                     watch.result[s].metered
+                     ));
     end
   endfunction
 endclass
@@ -1681,6 +1881,8 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
   task automatic busy_phase();
     sfu_desc_t d;
     sfu_cpl_t cpl;
+    int unsigned kind;
+    int count;
     env.gen.hot_ctr = {0, 1, 2, 3, 4, 5, 6, 7};
     env.gen.hot_mtr = {0, 1, 2, 3};
     env.gen.source_weight = '{50, 0, 50};
@@ -1695,19 +1897,21 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
       d.enable = 1'b1;
       env.run_op(d, cpl);
     end
-    repeat (6 + env.rng.below(6)) begin
-      case (env.rng.below(4))
-        0: d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(8));
+    count = 6 + draw(6);
+    repeat (count) begin
+      kind = draw(4);
+      case (kind)
+        0: d = sfu_make_desc(SFU_OP_CTR_READ, draw(8));
         1: begin
-          d = sfu_make_desc(SFU_OP_CTR_WRITE, env.rng.below(8));
-          d.packets = env.rng.next();
-          d.bytes = env.rng.next();
+          d = sfu_make_desc(SFU_OP_CTR_WRITE, draw(8));
+          d.packets = draw_word();
+          d.bytes = draw_word();
         end
-        2: d = meter_config(env.rng.below(4), env.rng.percent(50));
-        default: d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(4));
+        2: d = meter_config(draw(4), chance(50));
+        default: d = sfu_make_desc(SFU_OP_MTR_READ, draw(4));
       endcase
       env.run_op(d, cpl);
-      env.wait_cycles(env.rng.below(50));
+      env.wait_cycles(draw(50));
     end
   endtask
 
@@ -1723,7 +1927,7 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
     env.completions_stop();
     env.sw.write_ok(SFU_REG_IRQ_ENABLE, 32'h3);
     for (int i = 0; i < 3; i++) begin
-      d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(4));
+      d = sfu_make_desc(SFU_OP_MTR_READ, draw(4));
       env.ring(d, resp);
     end
     d = sfu_make_desc(4'd9, 0);
@@ -1739,21 +1943,21 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
     env.upstream_idle(0);
     env.wait_cycles(20);
     for (int i = 0; i < 4; i++) begin
-      d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(8));
-      d.clear = env.rng.percent(50);
+      d = sfu_make_desc(SFU_OP_CTR_READ, draw(8));
+      d.clear = chance(50);
       env.ring(d, resp);
     end
     env.sw.read_ok(SFU_REG_LEVELS, value);
     sfu_log::check(value[3:0] == 3 && value[11:8] >= 3, $sformatf(
                    "%s: LEVELS %h before the reset", name, value));
     env.sw.read_ok(SFU_REG_IRQ_STATUS, value);
-    sfu_log::check(value[1:0] == 2'b11, $sformatf("%s: IRQ_STATUS %h before the reset", name,
-                                                 value));
+    sfu_log::check(value[1:0] == 2'b11, $sformatf("%s: IRQ_STATUS %h before the reset", name, value
+                   ));
 
     items.push_back(item_idle());
     slot = env.stamp() + 3;
     place_at(slot, items);
-    env.wait_stamp(slot + 1 + env.rng.below(6));
+    env.wait_stamp(slot + 1 + longint'(draw(6)));
     check_plan();
     env.reset_assert();
   endtask
@@ -1805,7 +2009,7 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
       end
     endcase
     waddr = (int'(seed) + round) % 2 == 0 ? SFU_REG_DOORBELL : SFU_REG_IRQ_ENABLE;
-    wdata = waddr == SFU_REG_DOORBELL ? 32'(env.rng.next()) : 32'h3;
+    wdata = waddr == SFU_REG_DOORBELL ? 32'(draw_word()) : 32'h3;
 
     env.wait_cycles(2);
     vif.awaddr  <= waddr;
@@ -1819,25 +2023,25 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
     vif.arprot  <= '0;
     vif.arvalid <= 1'b1;
     vif.rready  <= 1'b1;
-    env.wait_cycles(env.rng.below(4));
+    env.wait_cycles(draw(4));
     env.reset_release();
 
     aw_edge = -1;
-    w_edge = -1;
+    w_edge  = -1;
     ar_edge = -1;
-    b_seen = 1'b0;
-    r_seen = 1'b0;
+    b_seen  = 1'b0;
+    r_seen  = 1'b0;
     for (int i = 0; i < 20 && !(b_seen && r_seen); i++) begin
       @(posedge vif.clk);
       if (aw_edge >= 0 && w_edge >= 0 && !b_seen && vif.bvalid === 1'b1) begin
         b_seen = 1'b1;
-        bresp = vif.bresp;
+        bresp  = vif.bresp;
         vif.bready <= 1'b0;
       end
       if (ar_edge >= 0 && !r_seen && vif.rvalid === 1'b1) begin
         r_seen = 1'b1;
-        rdata = vif.rdata;
-        rresp = vif.rresp;
+        rdata  = vif.rdata;
+        rresp  = vif.rresp;
         vif.rready <= 1'b0;
       end
       if (aw_edge < 0 && vif.awready === 1'b1) begin
@@ -1860,23 +2064,36 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
     vif.rready  <= 1'b0;
 
     sfu_log::check(aw_edge == 3 && w_edge == 3 && ar_edge == 3, $sformatf(
-                   "%s: write to %h taken at edges %0d and %0d, read of %h at edge %0d, %s", name,
-                   waddr, aw_edge, w_edge, raddr, ar_edge, "offered in reset, expected edge 3"));
-    sfu_log::check(b_seen && bresp == AXI_OKAY && r_seen && rresp == AXI_OKAY && rdata ==
-                   expected, $sformatf("%s: first-cycle read of %h gave %h response %0d, %s %h",
-                                       name, raddr, rdata, rresp, "expected", expected));
+                   "%s: write to %h taken at edges %0d and %0d, read of %h at edge %0d, %s",
+                   name,
+                   waddr,
+                   aw_edge,
+                   w_edge,
+                   raddr,
+                   ar_edge,
+                   "offered in reset, expected edge 3"
+                   ));
+    sfu_log::check(b_seen && bresp == AXI_OKAY && r_seen && rresp == AXI_OKAY && rdata == expected,
+                   $sformatf(
+                   "%s: first-cycle read of %h gave %h response %0d, %s %h",
+                   name,
+                   raddr,
+                   rdata,
+                   rresp,
+                   "expected",
+                   expected
+                   ));
     if (waddr == SFU_REG_DOORBELL && b_seen) begin
       // The staging registers are 0 after reset, so this is a BADCMD with tag 0
       zero = '{default: '0};
       doorbell_done(zero, bresp, 0);
     end
     env.wait_cycles(2);
-    sfu_log::check(watch.valid.exists(0) && watch.valid[0], $sformatf(
-                   "%s: no packet at stamp 0 after the reset", name));
+    sfu_log::check(watch.packet_at(0), $sformatf("%s: no packet at stamp 0 after the reset", name));
     if (waddr == SFU_REG_IRQ_ENABLE) begin
       env.sw.read_ok(SFU_REG_IRQ_ENABLE, value);
-      sfu_log::check(value == 32'h3, $sformatf("%s: IRQ_ENABLE %h after the first-cycle write",
-                                               name, value));
+      sfu_log::check(value == 32'h3, $sformatf(
+                     "%s: IRQ_ENABLE %h after the first-cycle write", name, value));
     end
   endtask
 
@@ -1898,14 +2115,26 @@ class dem_sfu_test_reset_mid extends dem_sfu_directed_test;
       watch.tally(i, 0, longint'(cpl.stamp) - 1, packets, bytes);
       sfu_log::check(cpl.packets == packets && cpl.bytes == bytes, $sformatf(
                      "%s: counter %0d after the reset %0d packets %0d bytes, sent %0d and %0d",
-                     name, i, cpl.packets, cpl.bytes, packets, bytes));
+                     name,
+                     i,
+                     cpl.packets,
+                     cpl.bytes,
+                     packets,
+                     bytes
+                     ));
     end
     for (int i = 0; i < 4; i++) begin
       d = sfu_make_desc(SFU_OP_MTR_READ, i);
       run_op_idle(d, cpl);
       sfu_log::check(!cpl.enable && cpl.cir == 0 && cpl.cbs == 0 && cpl.tc == 0 && cpl.tp == 0,
-                     $sformatf("%s: meter %0d after the reset enable %0d cir %0d tc %0d", name, i,
-                               cpl.enable, cpl.cir, cpl.tc));
+                     $sformatf(
+                     "%s: meter %0d after the reset enable %0d cir %0d tc %0d",
+                     name,
+                     i,
+                     cpl.enable,
+                     cpl.cir,
+                     cpl.tc
+                     ));
     end
   endtask
 
@@ -1953,17 +2182,17 @@ class dem_sfu_test_meet_doorbell_full extends dem_sfu_directed_test;
       for (int k = -1; k <= 4; k++) begin
         // One operation in the issue register and eight queued, none can run
         for (int i = 0; i < SFU_CMD_DEPTH + 1; i++) begin
-          d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
+          d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
           env.ring(d, resp);
         end
         env.sw.read_ok(SFU_REG_LEVELS, value);
-        sfu_log::check(value[3:0] == SFU_CMD_DEPTH, $sformatf(
+        sfu_log::check(int'(value[3:0]) == SFU_CMD_DEPTH, $sformatf(
                        "%s: LEVELS %h with the command queue filled", name, value));
 
         // The idle slot at e takes the operation in the issue register, and
         // the doorbell is performed in the cycle before edge e + k
         env.completions_stop();
-        probe = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
+        probe = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
         stage(probe);
         items.delete();
         items.push_back(item_idle());
@@ -1971,12 +2200,18 @@ class dem_sfu_test_meet_doorbell_full extends dem_sfu_directed_test;
         items.push_back(item_idle());
         e = clear_of_refresh(env.stamp() + 4, 6) + 6;
         place_at(e - 6, items, 1'b1);
-        doorbell_at(probe, e + k, 1'b1, SFU_REG_LEVELS, axi);
+        doorbell_at(probe, e + longint'(k), 1'b1, SFU_REG_LEVELS, axi);
         level[k] = int'(axi.rdata[3:0]);
-        sfu_log::check(axi.bresp == (level[k] == SFU_CMD_DEPTH ? AXI_SLVERR : AXI_OKAY),
-                       $sformatf("%s: doorbell before edge %0d, idle slot %0d: %s %0d, %s %0d",
-                                 name, e + k, e, "LEVELS in its cycle", level[k], "response",
-                                 axi.bresp));
+        sfu_log::check(axi.bresp == (level[k] == SFU_CMD_DEPTH ? AXI_SLVERR : AXI_OKAY), $sformatf(
+                       "%s: doorbell before edge %0d, idle slot %0d: %s %0d, %s %0d",
+                       name,
+                       e + longint'(k),
+                       e,
+                       "LEVELS in its cycle",
+                       level[k],
+                       "response",
+                       axi.bresp
+                       ));
         if (axi.bresp == AXI_SLVERR) refused++;
 
         // Everything runs and completes
@@ -1995,13 +2230,13 @@ class dem_sfu_test_meet_doorbell_full extends dem_sfu_directed_test;
     end
 
     env.sw.read_ok(SFU_REG_CNT_REFUSED, value);
-    sfu_log::check(int'(value) == refused, $sformatf("%s: CNT_REFUSED %0d, %0d refused", name,
-                                                     value, refused));
+    sfu_log::check(int'(value) == refused, $sformatf(
+                   "%s: CNT_REFUSED %0d, %0d refused", name, value, refused));
     env.sw.read_ok(SFU_REG_IRQ_STATUS, value);
-    sfu_log::check(value[1] == (refused > 0), $sformatf("%s: IRQ_STATUS %h after %0d refusals",
-                                                        name, value, refused));
-    sfu_log::check(meetings == 2, $sformatf("%s: the meeting was seen in %0d of 2 sweeps", name,
-                                            meetings));
+    sfu_log::check(value[1] == (refused > 0), $sformatf(
+                   "%s: IRQ_STATUS %h after %0d refusals", name, value, refused));
+    sfu_log::check(meetings == 2, $sformatf(
+                   "%s: the meeting was seen in %0d of 2 sweeps", name, meetings));
   endtask
 endclass
 
@@ -2050,6 +2285,8 @@ class dem_sfu_test_meet_cpl_read_pop extends dem_sfu_directed_test;
     longint info_slot;
     longint a;
     int entries;
+    int unsigned kind;
+    bit [31:0] field;
 
     filler(OWN);
     set_meters(4);
@@ -2057,16 +2294,17 @@ class dem_sfu_test_meet_cpl_read_pop extends dem_sfu_directed_test;
     env.completions_stop();
     for (int trial = 0; trial < 24; trial++) begin
       // entries completions in the queue
-      entries = 1 + env.rng.below(3);
+      entries = 1 + draw(3);
       tags.delete();
       for (int i = 0; i < entries; i++) begin
-        case (env.rng.below(3))
-          0: d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
-          1: d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(4));
+        kind = draw(3);
+        case (kind)
+          0: d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
+          1: d = sfu_make_desc(SFU_OP_MTR_READ, draw(4));
           default: begin
-            d = sfu_make_desc(SFU_OP_CTR_WRITE, env.rng.below(OWN));
-            d.packets = env.rng.next();
-            d.bytes = env.rng.next();
+            d = sfu_make_desc(SFU_OP_CTR_WRITE, draw(OWN));
+            d.packets = draw_word();
+            d.bytes = draw_word();
           end
         endcase
         d.tag = env.sw.new_tag();
@@ -2084,23 +2322,31 @@ class dem_sfu_test_meet_cpl_read_pop extends dem_sfu_directed_test;
       env.poller.read_head(found, old, info_slot, ok);
       regs = {SFU_REG_CPL_INFO, SFU_REG_CPL_STAMP};
       if (old.opcode == SFU_OP_CTR_READ) regs = {regs, SFU_REG_CPL_PKTS_LO, SFU_REG_CPL_BYTES_LO};
-      if (old.opcode == SFU_OP_MTR_READ) regs = {regs, SFU_REG_CPL_CIR, SFU_REG_CPL_TC_LO,
-                                                 SFU_REG_CPL_TP_LO, SFU_REG_CPL_MTR_FLAGS};
-      raddr = regs[env.rng.below(regs.size())];
-      same = trial % 3 != 2;
+      if (old.opcode == SFU_OP_MTR_READ)
+        regs = {regs, SFU_REG_CPL_CIR, SFU_REG_CPL_TC_LO, SFU_REG_CPL_TP_LO, SFU_REG_CPL_MTR_FLAGS};
+      raddr = regs[draw(regs.size())];
+      same  = trial % 3 != 2;
       if (!same) raddr = SFU_REG_CPL_INFO;
       a = env.stamp() + 4;
-      axi_at(a, SFU_REG_CPL_POP, 32'(env.rng.next()), same ? a : a + 1, raddr, axi);
+      axi_at(a, SFU_REG_CPL_POP, 32'(draw_word()), same ? a : a + 1, raddr, axi);
       if (same) begin
-        sfu_log::check(axi.rdata == sfu_head_field(old, raddr), $sformatf(
-                       "%s: %h read with its CPL_POP gave %h, the old head has %h", name, raddr,
-                       axi.rdata, sfu_head_field(old, raddr)));
+        field = sfu_head_field(old, raddr);
+        sfu_log::check(axi.rdata == field, $sformatf(
+                       "%s: %h read with its CPL_POP gave %h, the old head has %h",
+                       name,
+                       raddr,
+                       axi.rdata,
+                       field
+                       ));
         if (axi.aw_stamp == a && axi.ar_stamp == a) meetings++;
       end else begin
-        sfu_log::check(entries > 1 ? axi.rdata[31] && axi.rdata[15:0] == tags[1] :
-                       axi.rdata == 0, $sformatf(
+        sfu_log::check(entries > 1 ? axi.rdata[31] && axi.rdata[15:0] == tags[1] : axi.rdata == 0,
+                       $sformatf(
                        "%s: CPL_INFO read the cycle after its CPL_POP gave %h, %0d entries before",
-                       name, axi.rdata, entries));
+                       name,
+                       axi.rdata,
+                       entries
+                       ));
       end
       if (found && ok) env.poller.deliver(old, info_slot);
 
@@ -2127,11 +2373,11 @@ class dem_sfu_test_meet_cpl_push_pop extends dem_sfu_directed_test;
     sfu_item_t items[$];
     bit [1:0] resp;
     longint door;
-    if (env.rng.percent(50)) d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
-    else d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(OWN));
+    if (chance(50)) d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
+    else d = sfu_make_desc(SFU_OP_MTR_READ, draw(OWN));
     d.tag = env.sw.new_tag();
     env.ring(d, resp);
-    tag = d.tag;
+    tag  = d.tag;
     door = env.sw.last_doorbell_slot;
     slot = env.stamp() + 3;
     if (slot < door + 1) slot = door + 1;
@@ -2172,10 +2418,14 @@ class dem_sfu_test_meet_cpl_push_pop extends dem_sfu_directed_test;
     // The push's edge: CPL_INFO read in the cycle before it and after it
     for (int late = 0; late < 2; late++) begin
       ring_slot(tag, slot);
-      axi_at(-1, 12'h000, 0, slot + SFU_LATENCY - 1 + late, SFU_REG_CPL_INFO, axi);
+      axi_at(-1, 12'h000, 0, slot + LATENCY - 1 + longint'(late), SFU_REG_CPL_INFO, axi);
       sfu_log::check(axi.rdata[31] == late[0] && (late == 0 || axi.rdata[15:0] == tag), $sformatf(
-                     "%s: CPL_INFO %h read in the cycle after edge %0d, slot %0d", name,
-                     axi.rdata, slot + SFU_LATENCY - 1 + late, slot));
+                     "%s: CPL_INFO %h read in the cycle after edge %0d, slot %0d",
+                     name,
+                     axi.rdata,
+                     slot + LATENCY - 1 + longint'(late),
+                     slot
+                     ));
       env.wait_cycles(4);
       do env.poller.poll(found); while (found);
     end
@@ -2185,7 +2435,7 @@ class dem_sfu_test_meet_cpl_push_pop extends dem_sfu_directed_test;
     end
     while (order.size() > 0) begin
       int pick;
-      pick = env.rng.below(order.size());
+      pick = draw(order.size());
       entries = order[pick];
       order.delete(pick);
 
@@ -2198,26 +2448,33 @@ class dem_sfu_test_meet_cpl_push_pop extends dem_sfu_directed_test;
       env.wait_cycles(SFU_RESULT_EDGES + 4);
       levels(commands, completions);
       sfu_log::check(commands == 0 && completions == entries, $sformatf(
-                     "%s: LEVELS %0d commands %0d completions, %0d expected", name, commands,
-                     completions, entries));
+                     "%s: LEVELS %0d commands %0d completions, %0d expected",
+                     name,
+                     commands,
+                     completions,
+                     entries
+                     ));
       if (entries > 0) env.poller.read_head(found, old, info_slot, ok);
 
       // The operation's push and the pop at edge slot + 8
       ring_slot(tag, slot);
       tags.push_back(tag);
-      axi_at(slot + SFU_LATENCY - 1, SFU_REG_CPL_POP, 32'(env.rng.next()), -1, 12'h000, axi);
+      axi_at(slot + LATENCY - 1, SFU_REG_CPL_POP, 32'(draw_word()), -1, 12'h000, axi);
       if (entries > 0) env.poller.deliver(old, info_slot);
-      if (axi.aw_stamp == slot + SFU_LATENCY - 1) meetings++;
+      if (axi.aw_stamp == slot + LATENCY - 1) meetings++;
 
       // An empty queue ignores the pop, so the push alone is left
       levels(commands, completions);
       sfu_log::check(completions == (entries == 0 ? 1 : entries), $sformatf(
                      "%s: %0d completions after a push and a pop in one cycle, %0d before",
-                     name, completions, entries));
+                     name,
+                     completions,
+                     entries
+                     ));
       env.sw.read_ok(SFU_REG_CPL_INFO, value);
-      sfu_log::check(value[31] && value[15:0] == tags[entries > 0 ? 1 : 0], $sformatf(
-                     "%s: head %h after the push and pop, %0d entries before", name, value,
-                     entries));
+      sfu_log::check(value[31] && value[15:0] == tags[entries>0?1 : 0], $sformatf(
+                     "%s: head %h after the push and pop, %0d entries before", name, value, entries
+                     ));
       do env.poller.poll(found); while (found);
     end
     env.completions_start();
@@ -2243,15 +2500,16 @@ class dem_sfu_test_meet_refresh_op extends dem_sfu_directed_test;
     longint due;
     longint first;
     longint second;
-    int gap;
+    longint gap;
+    string text;
 
     filler(OWN);
     env.head(1'b0);
     env.upstream_idle(0);
     env.wait_cycles(40);
     for (int trial = 0; trial < 24; trial++) begin
-      if (env.rng.percent(50)) d = sfu_make_desc(SFU_OP_CTR_READ, env.rng.below(OWN));
-      else d = sfu_make_desc(SFU_OP_MTR_READ, env.rng.below(OWN));
+      if (chance(50)) d = sfu_make_desc(SFU_OP_CTR_READ, draw(OWN));
+      else d = sfu_make_desc(SFU_OP_MTR_READ, draw(OWN));
       d.tag = env.sw.new_tag();
       env.poller.want(d.tag);
       env.ring(d, resp);
@@ -2259,20 +2517,27 @@ class dem_sfu_test_meet_refresh_op extends dem_sfu_directed_test;
 
       // A REFRESH falls due at due and waits; the first idle slot is its,
       // the second, before the next one falls due, the operation's
-      due = (env.stamp() + 8 + SFU_REFRESH_PERIOD) / SFU_REFRESH_PERIOD * SFU_REFRESH_PERIOD;
-      if (due < door + 2) due += SFU_REFRESH_PERIOD;
-      first = due + env.rng.below(SFU_REFRESH_PERIOD - 1);
-      gap = 1 + env.rng.below(int'(due + SFU_REFRESH_PERIOD - 1 - first));
+      due  = (env.stamp() + 8 + PERIOD) / PERIOD * PERIOD;
+      if (due < door + 2) due += PERIOD;
+      first = due + longint'(draw(SFU_REFRESH_PERIOD - 1));
+      gap = 1 + longint'(draw(int'(due + PERIOD - 1 - first)));
       second = first + gap;
       items.delete();
       items.push_back(item_idle());
-      for (int i = 1; i < gap; i++) items.push_back(item_filler());
+      for (longint i = 1; i < gap; i++) items.push_back(item_filler());
       items.push_back(item_idle());
       place_at(first, items);
       env.wait_completion(d.tag, cpl, ok);
+      text = sfu_desc_text(d);
       sfu_log::check(ok && longint'(cpl.stamp) == second, $sformatf(
-                     "%s: %s in slot %0d, idle slots %0d (REFRESH due since %0d) and %0d", name,
-                     sfu_desc_text(d), cpl.stamp, first, due, second));
+                     "%s: %s in slot %0d, idle slots %0d (REFRESH due since %0d) and %0d",
+                     name,
+                     text,
+                     cpl.stamp,
+                     first,
+                     due,
+                     second
+                     ));
       sfu_log::check(watch.refresh[first], $sformatf("%s: no REFRESH in slot %0d", name, first));
       if (longint'(cpl.stamp) == second) meetings++;
     end
@@ -2291,6 +2556,7 @@ class dem_sfu_test_meet_refresh_drop extends dem_sfu_directed_test;
     sfu_item_t items[$];
     bit [31:0] count_before;
     bit [31:0] count_after;
+    bit [31:0] rise;
     bit [31:0] status;
     longint slot;
     longint base;
@@ -2300,6 +2566,8 @@ class dem_sfu_test_meet_refresh_drop extends dem_sfu_directed_test;
     int periods;
     bit boundary;
     int boundaries;
+    bit due_bit;
+    int meter;
 
     filler(OWN);
     env.traffic(1'b0);
@@ -2310,11 +2578,11 @@ class dem_sfu_test_meet_refresh_drop extends dem_sfu_directed_test;
       read_at_slot(SFU_REG_CNT_REFRESH_DROP, count_before, slot);
 
       // Packets from just after a REFRESH ran until the idle slot idle_at
-      base = (env.stamp() + 8 + SFU_REFRESH_PERIOD) / SFU_REFRESH_PERIOD * SFU_REFRESH_PERIOD;
+      base = (env.stamp() + 8 + PERIOD) / PERIOD * PERIOD;
       start = base + 1;
-      periods = 1 + env.rng.below(6);
-      idle_at = base + periods * SFU_REFRESH_PERIOD;
-      if (!boundary) idle_at -= 1 + env.rng.below(SFU_REFRESH_PERIOD - 1);
+      periods = 1 + draw(6);
+      idle_at = base + periods * PERIOD;
+      if (!boundary) idle_at -= 1 + longint'(draw(SFU_REFRESH_PERIOD - 1));
       items.delete();
       for (longint s = start; s < idle_at; s++) items.push_back(item_filler());
       place_at(start, items);
@@ -2322,24 +2590,34 @@ class dem_sfu_test_meet_refresh_drop extends dem_sfu_directed_test;
       env.wait_cycles(4);
 
       // All but the first of the REFRESHes falling due in start to idle_at are dropped
-      predicted = (idle_at / SFU_REFRESH_PERIOD) - (start - 1) / SFU_REFRESH_PERIOD - 1;
+      predicted = (idle_at / PERIOD) - (start - 1) / PERIOD - 1;
       if (predicted < 0) predicted = 0;
       read_at_slot(SFU_REG_CNT_REFRESH_DROP, count_after, slot);
-      sfu_log::check(longint'(count_after - count_before) == predicted && predicted ==
-                     watch.drops_after[idle_at] - watch.drops_after[start - 1], $sformatf(
-                     "%s: CNT_REFRESH_DROP rose by %0d over packets in %0d to %0d, %s %0d", name,
-                     count_after - count_before, start, idle_at - 1, "predicted", predicted));
-      if (idle_at / SFU_REFRESH_PERIOD > (start - 1) / SFU_REFRESH_PERIOD)
-        sfu_log::check(watch.refresh[idle_at], $sformatf("%s: no REFRESH in the idle slot %0d",
-                                                        name, idle_at));
+      rise = count_after - count_before;
+      sfu_log::check(
+          longint'(rise) == predicted && predicted ==
+                     watch.drops_after[idle_at] - watch.drops_after[start - 1],
+          $sformatf(
+          "%s: CNT_REFRESH_DROP rose by %0d over packets in %0d to %0d, %s %0d",
+          name,
+          rise,
+          start,
+          idle_at - 1,
+          "predicted",
+          predicted
+          ));
+      if (idle_at / PERIOD > (start - 1) / PERIOD)
+        sfu_log::check(watch.refresh[idle_at], $sformatf(
+                       "%s: no REFRESH in the idle slot %0d", name, idle_at));
       if (predicted > 0 && boundary) boundaries++;
       if (predicted > 0) meetings++;
 
       // The walk goes on from the REFRESH that ran
       read_at_slot(SFU_REG_STATUS, status, slot);
-      sfu_log::check(status[1] == due(slot + 1) && int'(status[31:16]) == int'(watch.runs_after[slot] %
-                     SFU_METERS), $sformatf("%s: STATUS %h after %0d REFRESHes", name, status,
-                                            watch.runs_after[slot]));
+      due_bit = due(slot + 1);
+      meter   = int'(watch.runs_after[slot] % METER_COUNT);
+      sfu_log::check(status[1] == due_bit && int'(status[31:16]) == meter, $sformatf(
+                     "%s: STATUS %h after %0d REFRESHes", name, status, watch.runs_after[slot]));
     end
     sfu_log::check(boundaries > 0, $sformatf("%s: no drop at an idle edge", name));
   endtask
@@ -2368,40 +2646,43 @@ class dem_sfu_test_meet_w1c_error extends dem_sfu_directed_test;
       seen.delete();
       final_bit.delete();
       for (int k = -3; k <= 4; k++) begin
-        env.reset(2 + env.rng.below(3));
+        env.reset(2 + draw(3));
         env.wait_stamp(0);
         env.sw.write_ok(SFU_REG_IRQ_ENABLE, 32'h2);
-        if (kind == 0) d = sfu_make_desc(4'(5 + env.rng.below(11)), 0);
-        else d = sfu_make_desc(SFU_OP_CTR_WRITE, SFU_COUNTERS + env.rng.below(100));
+        if (kind == 0) d = sfu_make_desc(4'(5 + draw(11)), 0);
+        else d = sfu_make_desc(SFU_OP_CTR_WRITE, SFU_COUNTERS + draw(100));
         env.ring(d, resp);
         sfu_log::check(resp == AXI_OKAY, $sformatf("%s: doorbell answered %0d", name, resp));
 
         // The W1C and the read performed in the cycle before edge I + k
         env.completions_stop();
-        at = SFU_INIT_LENGTH + k - 1;
+        at = INIT + longint'(k) - 1;
         axi_at(at, SFU_REG_IRQ_STATUS, 32'h2, at, SFU_REG_IRQ_STATUS, axi);
         seen[k] = axi.rdata[1];
         env.wait_cycles(20);
         env.sw.read_ok(SFU_REG_IRQ_STATUS, value);
         final_bit[k] = value[1];
         sfu_log::check(value[1] == !seen[k], $sformatf(
-                       "%s: W1C before edge %0d saw the error bit %0d, it is %0d after", name,
-                       at + 1, seen[k], value[1]));
-        sfu_log::check(env.sys.irq === value[1], $sformatf("%s: irq %b with IRQ_STATUS %h", name,
-                                                           env.sys.irq, value));
+                       "%s: W1C before edge %0d saw the error bit %0d, it is %0d after",
+                       name,
+                       at + 1,
+                       seen[k],
+                       value[1]
+                       ));
+        sfu_log::check(env.sys.irq === value[1], $sformatf(
+                       "%s: irq %b with IRQ_STATUS %h", name, env.sys.irq, value));
         env.completions_start();
         env.drain();
       end
       for (int k = -3; k < 4; k++) begin
         if (!seen[k] && seen[k+1]) begin
           meetings++;
-          $display("%s: the error bit set at edge %0d, stamp I + %0d", name,
-                   SFU_INIT_LENGTH + k, k);
+          $display("%s: the error bit set at edge %0d, stamp I + %0d", name, INIT + longint'(k), k);
         end
       end
     end
-    sfu_log::check(meetings == 2, $sformatf("%s: the meeting was seen in %0d of 2 sweeps", name,
-                                            meetings));
+    sfu_log::check(meetings == 2, $sformatf(
+                   "%s: the meeting was seen in %0d of 2 sweeps", name, meetings));
   endtask
 endclass
 
@@ -2423,7 +2704,7 @@ class dem_sfu_test_meet_cnt_lo extends dem_sfu_directed_test;
     env.start();
     env.completions_stop();
     env.traffic(1'b0);
-    env.wait_cycles(env.rng.range(4, 12));
+    env.wait_cycles(draw_range(4, 12));
     env.reset_release();
   endtask
 
@@ -2437,13 +2718,19 @@ class dem_sfu_test_meet_cnt_lo extends dem_sfu_directed_test;
     items.push_back(item_packet(p));
     e = env.stamp() + 6;
     place_at(e, items);
-    axi_at(-1, 12'h000, 0, e + SFU_LATENCY + late, lo_addr, axi);
+    axi_at(-1, 12'h000, 0, e + LATENCY + late, lo_addr, axi);
     env.sw.read_ok(lo_addr + 12'h4, hi);
-    sfu_log::check(axi.rdata == 32'(count + late) && hi == 32'(64'(count + late) >> 32),
-                   $sformatf("%s: %h read in the cycle after edge %0d gave %h, HI %h, %s %0d",
-                             name, lo_addr, e + SFU_LATENCY + late, axi.rdata, hi,
-                             "expected", count + late));
-    if (!late && axi.ar_stamp == e + SFU_LATENCY) meetings++;
+    sfu_log::check(axi.rdata == 32'(count + late) && hi == 32'(64'(count + late) >> 32), $sformatf(
+                   "%s: %h read in the cycle after edge %0d gave %h, HI %h, %s %0d",
+                   name,
+                   lo_addr,
+                   e + LATENCY + late,
+                   axi.rdata,
+                   hi,
+                   "expected",
+                   count + late
+                   ));
+    if (!late && axi.ar_stamp == e + LATENCY) meetings++;
   endtask
 
   task run_directed();
@@ -2459,7 +2746,7 @@ class dem_sfu_test_meet_cnt_lo extends dem_sfu_directed_test;
     env.traffic(1'b0);
     for (int i = 0; i < 6; i++) begin
       env.wait_stamp(64 + 96 * i);
-      p = make_packet(1'b1, env.rng.below(OWN), 1'b1, 0, random_length(), 2'(env.rng.below(4)));
+      p = make_packet(1'b1, draw(OWN), 1'b1, 0, random_length(), any_color());
       probe(p, SFU_REG_CNT_INIT_LO, counts[3], i % 2 == 1);
       counts[3]++;
     end
@@ -2476,33 +2763,38 @@ class dem_sfu_test_meet_cnt_lo extends dem_sfu_directed_test;
     for (int i = 0; i < 24; i++) begin
       color = i % 3;
       case (color)
-        0: p = make_packet(1'b1, env.rng.below(OWN), 1'b1, 0, 0, SFU_GREEN);
-        1: p = make_packet(1'b1, env.rng.below(OWN), 1'b1, 0, 0, SFU_YELLOW);
-        default: p = make_packet(1'b1, env.rng.below(OWN), 1'b1, 1, env.rng.range(1, 16383),
-                                 2'(env.rng.below(4)));
+        0: p = make_packet(1'b1, draw(OWN), 1'b1, 0, 0, SFU_GREEN);
+        1: p = make_packet(1'b1, draw(OWN), 1'b1, 0, 0, SFU_YELLOW);
+        default: p = make_packet(1'b1, draw(OWN), 1'b1, 1, draw_range(1, 16383), any_color());
       endcase
       env.completions_stop();
       probe(p, sfu_count_reg(color), counts[color], (i / 3) % 2 == 1);
       env.completions_start();
       counts[color]++;
-      env.wait_cycles(env.rng.below(8));
+      env.wait_cycles(draw(8));
     end
-    sfu_log::check(meetings == 15, $sformatf("%s: %0d of 15 reads met their count's change", name,
-                                             meetings));
+    sfu_log::check(meetings == 15, $sformatf(
+                   "%s: %0d of 15 reads met their count's change", name, meetings));
   endtask
 
   // Each probe packet had the color its meter forces
   function void directed_checks();
     int unsigned checked;
     checked = 0;
-    for (longint s = SFU_INIT_LENGTH; s <= watch.last; s++) begin
+    for (longint s = INIT; s <= watch.last; s++) begin
       if (watch.valid[s] && watch.packet[s].mtr_en && watch.packet[s].tag >= 16'hC000) begin
         checked++;
-        sfu_log::check(watch.has_result.exists(s) && watch.result[s].metered &&
-                       watch.result[s].color == (watch.packet[s].length == 0 ?
-                       watch.packet[s].color : SFU_RED), $sformatf(
-                       "%s: packet of stamp %0d, length %0d, pre-color %0d came out %0d", name, s,
-                       watch.packet[s].length, watch.packet[s].color, watch.result[s].color));
+        sfu_log::check(watch.has_result.exists(s
+                       ) && watch.result[s].metered && watch.result[s].color ==
+                           (watch.packet[s].length == 0 ? watch.packet[s].color : SFU_RED),
+                       $sformatf(
+                       "%s: packet of stamp %0d, length %0d, pre-color %0d came out %0d",
+                       name,
+                       s,
+                       watch.packet[s].length,
+                       watch.packet[s].color,
+                       watch.result[s].color
+                       ));
       end
     end
     sfu_log::check(checked == 24, $sformatf("%s: %0d probe packets seen", name, checked));
