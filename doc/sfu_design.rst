@@ -166,24 +166,24 @@ formal size.
      - 1, CI
      - init sweep: write a zero counter at this index at the edge ending
        this cycle
-   * - ``ctr_a_op``
+   * - ``ctr_op_a``
      - in
      - 3
      - ``SFU_CTR_OP_*``: NONE, ADD (normal packet with counting), READ,
        CLEAR (read and clear), WRITE
-   * - ``ctr_a_index``
+   * - ``ctr_index_a``
      - in
      - CI
      - counter index
-   * - ``ctr_a_length``
+   * - ``ctr_length_a``
      - in
      - 14
      - packet length
-   * - ``ctr_a_packets``, ``ctr_a_bytes``
+   * - ``ctr_packets_a``, ``ctr_bytes_a``
      - in
      - 64, 64
      - counts for WRITE
-   * - ``ctr_w_packets``, ``ctr_w_bytes``
+   * - ``ctr_packets_w``, ``ctr_bytes_w``
      - out
      - 64, 64
      - counts before the slot's own change (the result of READ and
@@ -203,36 +203,36 @@ formal size.
      - 1, MI
      - init sweep: write a zero configuration and state at this index at
        the edge ending this cycle
-   * - ``mtr_a_op``
+   * - ``mtr_op_a``
      - in
      - 3
      - ``SFU_MTR_OP_*``: NONE, PACKET (normal packet with metering),
        REFRESH, SET, READ
-   * - ``mtr_a_index``
+   * - ``mtr_index_a``
      - in
      - MI
      - meter index
-   * - ``mtr_a_length``, ``mtr_a_color``
+   * - ``mtr_length_a``, ``mtr_color_a``
      - in
      - 14, 2
      - packet length and pre-color
-   * - ``mtr_a_now``
+   * - ``mtr_now_a``
      - in
      - T
      - low T bits of the slot's stamp
-   * - ``mtr_a_fill``, ``mtr_a_cfg``
+   * - ``mtr_fill_a``, ``mtr_cfg_a``
      - in
      - 1, 110
      - fill flag and new configuration for SET
-   * - ``mtr_w_metered``
+   * - ``mtr_metered_w``
      - out
      - 1
      - PACKET on an enabled meter
-   * - ``mtr_w_color``
+   * - ``mtr_color_w``
      - out
      - 2
-     - the meter's color, valid with ``mtr_w_metered``
-   * - ``mtr_w_cfg``, ``mtr_w_tc``, ``mtr_w_tp``
+     - the meter's color, valid with ``mtr_metered_w``
+   * - ``mtr_cfg_w``, ``mtr_tc_w``, ``mtr_tp_w``
      - out
      - 110, 47, 47
      - configuration and refilled buckets (the result of READ)

@@ -10,13 +10,13 @@ module dem_sfu_ctr (
     rst_n,
     ctr_init_en,
     ctr_init_index,
-    ctr_a_op,
-    ctr_a_index,
-    ctr_a_length,
-    ctr_a_packets,
-    ctr_a_bytes,
-    ctr_w_packets,
-    ctr_w_bytes
+    ctr_op_a,
+    ctr_index_a,
+    ctr_length_a,
+    ctr_packets_a,
+    ctr_bytes_a,
+    ctr_packets_w,
+    ctr_bytes_w
 );
   `include "dem_sfu_defs.vh"
 
@@ -26,14 +26,14 @@ module dem_sfu_ctr (
   input wire ctr_init_en;
   input wire [SFU_CTR_INDEX_BITS-1:0] ctr_init_index;
   // slot at _a
-  input wire [SFU_CTR_OP_BITS-1:0] ctr_a_op;
-  input wire [SFU_CTR_INDEX_BITS-1:0] ctr_a_index;
-  input wire [SFU_LEN_BITS-1:0] ctr_a_length;
-  input wire [SFU_PKT_BITS-1:0] ctr_a_packets;
-  input wire [SFU_BYTE_BITS-1:0] ctr_a_bytes;
+  input wire [SFU_CTR_OP_BITS-1:0] ctr_op_a;
+  input wire [SFU_CTR_INDEX_BITS-1:0] ctr_index_a;
+  input wire [SFU_LEN_BITS-1:0] ctr_length_a;
+  input wire [SFU_PKT_BITS-1:0] ctr_packets_a;
+  input wire [SFU_BYTE_BITS-1:0] ctr_bytes_a;
   // state before the slot's own change (_w)
-  output wire [SFU_PKT_BITS-1:0] ctr_w_packets;
-  output wire [SFU_BYTE_BITS-1:0] ctr_w_bytes;
+  output wire [SFU_PKT_BITS-1:0] ctr_packets_w;
+  output wire [SFU_BYTE_BITS-1:0] ctr_bytes_w;
 
   localparam integer WORD_BITS = SFU_CTR_WORD_BITS;
   localparam integer BYTE_LSB = SFU_PKT_BITS;
@@ -104,8 +104,8 @@ module dem_sfu_ctr (
   wire [WORD_BITS-1:0] ctr_ram_wr_data;
 
   // Every op but NONE reads, writes back and counts for forwarding
-  assign ctr_touch_a = (ctr_a_op == SFU_CTR_OP_ADD) || (ctr_a_op == SFU_CTR_OP_READ) ||
-      (ctr_a_op == SFU_CTR_OP_CLEAR) || (ctr_a_op == SFU_CTR_OP_WRITE);
+  assign ctr_touch_a = (ctr_op_a == SFU_CTR_OP_ADD) || (ctr_op_a == SFU_CTR_OP_READ) ||
+      (ctr_op_a == SFU_CTR_OP_CLEAR) || (ctr_op_a == SFU_CTR_OP_WRITE);
 
   // Control pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -123,7 +123,7 @@ module dem_sfu_ctr (
       ctr_load_l <= 1'b0;
     end else begin
       ctr_touch <= {ctr_touch[SFU_STAGE_W-1:SFU_STAGE_R], ctr_touch_a};
-      ctr_op_stage[SFU_STAGE_R] <= ctr_a_op;
+      ctr_op_stage[SFU_STAGE_R] <= ctr_op_a;
       for (stage = SFU_STAGE_R + 1; stage <= SFU_STAGE_M3; stage = stage + 1) begin
         ctr_op_stage[stage] <= ctr_op_stage[stage-1];
       end
@@ -140,9 +140,9 @@ module dem_sfu_ctr (
 
   // Data pipeline
   always @(posedge clk) begin
-    ctr_index_stage[SFU_STAGE_R]  <= ctr_a_index;
-    ctr_length_stage[SFU_STAGE_R] <= ctr_a_length;
-    ctr_data_stage[SFU_STAGE_R]   <= {ctr_a_bytes, ctr_a_packets};
+    ctr_index_stage[SFU_STAGE_R]  <= ctr_index_a;
+    ctr_length_stage[SFU_STAGE_R] <= ctr_length_a;
+    ctr_data_stage[SFU_STAGE_R]   <= {ctr_bytes_a, ctr_packets_a};
     for (stage = SFU_STAGE_R + 1; stage <= SFU_STAGE_W; stage = stage + 1) begin
       ctr_index_stage[stage] <= ctr_index_stage[stage-1];
     end
@@ -243,7 +243,7 @@ module dem_sfu_ctr (
     ctr_state_w <= ctr_state_l;
   end
 
-  assign ctr_w_packets = ctr_state_w[SFU_PKT_BITS-1:0];
-  assign ctr_w_bytes   = ctr_state_w[WORD_BITS-1:BYTE_LSB];
+  assign ctr_packets_w = ctr_state_w[SFU_PKT_BITS-1:0];
+  assign ctr_bytes_w   = ctr_state_w[WORD_BITS-1:BYTE_LSB];
 
 endmodule

@@ -10,18 +10,18 @@ module dem_sfu_mtr (
     rst_n,
     mtr_init_en,
     mtr_init_index,
-    mtr_a_op,
-    mtr_a_index,
-    mtr_a_length,
-    mtr_a_color,
-    mtr_a_now,
-    mtr_a_fill,
-    mtr_a_cfg,
-    mtr_w_metered,
-    mtr_w_color,
-    mtr_w_cfg,
-    mtr_w_tc,
-    mtr_w_tp
+    mtr_op_a,
+    mtr_index_a,
+    mtr_length_a,
+    mtr_color_a,
+    mtr_now_a,
+    mtr_fill_a,
+    mtr_cfg_a,
+    mtr_metered_w,
+    mtr_color_w,
+    mtr_cfg_w,
+    mtr_tc_w,
+    mtr_tp_w
 );
   `include "dem_sfu_defs.vh"
 
@@ -31,19 +31,19 @@ module dem_sfu_mtr (
   input wire mtr_init_en;
   input wire [SFU_MTR_INDEX_BITS-1:0] mtr_init_index;
   // slot at _a
-  input wire [SFU_MTR_OP_BITS-1:0] mtr_a_op;
-  input wire [SFU_MTR_INDEX_BITS-1:0] mtr_a_index;
-  input wire [SFU_LEN_BITS-1:0] mtr_a_length;
-  input wire [SFU_COLOR_BITS-1:0] mtr_a_color;
-  input wire [SFU_TS_BITS-1:0] mtr_a_now;
-  input wire mtr_a_fill;
-  input wire [SFU_CFG_BITS-1:0] mtr_a_cfg;
+  input wire [SFU_MTR_OP_BITS-1:0] mtr_op_a;
+  input wire [SFU_MTR_INDEX_BITS-1:0] mtr_index_a;
+  input wire [SFU_LEN_BITS-1:0] mtr_length_a;
+  input wire [SFU_COLOR_BITS-1:0] mtr_color_a;
+  input wire [SFU_TS_BITS-1:0] mtr_now_a;
+  input wire mtr_fill_a;
+  input wire [SFU_CFG_BITS-1:0] mtr_cfg_a;
   // slot at _w
-  output reg mtr_w_metered;
-  output reg [SFU_COLOR_BITS-1:0] mtr_w_color;
-  output reg [SFU_CFG_BITS-1:0] mtr_w_cfg;
-  output wire [SFU_TOKEN_BITS-1:0] mtr_w_tc;
-  output wire [SFU_TOKEN_BITS-1:0] mtr_w_tp;
+  output reg mtr_metered_w;
+  output reg [SFU_COLOR_BITS-1:0] mtr_color_w;
+  output reg [SFU_CFG_BITS-1:0] mtr_cfg_w;
+  output wire [SFU_TOKEN_BITS-1:0] mtr_tc_w;
+  output wire [SFU_TOKEN_BITS-1:0] mtr_tp_w;
 
   localparam integer TOKEN_BITS = SFU_TOKEN_BITS;
   localparam integer HISTORY = SFU_FWD_DEPTH;
@@ -276,17 +276,17 @@ module dem_sfu_mtr (
     if (!rst_n) begin
       mtr_op_r <= SFU_MTR_OP_NONE;
     end else begin
-      mtr_op_r <= mtr_a_op;
+      mtr_op_r <= mtr_op_a;
     end
   end
 
   always @(posedge clk) begin
-    mtr_index_r <= mtr_a_index;
-    mtr_length_r <= mtr_a_length;
-    mtr_color_r <= mtr_a_color;
-    mtr_now_r <= mtr_a_now;
-    mtr_fill_r <= mtr_a_fill;
-    mtr_new_cfg_r <= mtr_a_cfg;
+    mtr_index_r <= mtr_index_a;
+    mtr_length_r <= mtr_length_a;
+    mtr_color_r <= mtr_color_a;
+    mtr_now_r <= mtr_now_a;
+    mtr_fill_r <= mtr_fill_a;
+    mtr_new_cfg_r <= mtr_cfg_a;
   end
 
   // Older slots on the same meter, distances 1 to 6
@@ -561,33 +561,33 @@ module dem_sfu_mtr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mtr_op_w <= SFU_MTR_OP_NONE;
-      mtr_w_metered <= 1'b0;
-      mtr_w_color <= SFU_GREEN;
+      mtr_metered_w <= 1'b0;
+      mtr_color_w <= SFU_GREEN;
     end else begin
       mtr_op_w <= mtr_op_l;
-      mtr_w_metered <= mtr_metered_l;
-      mtr_w_color <= mtr_metered_l ? mtr_color_next_l : SFU_GREEN;
+      mtr_metered_w <= mtr_metered_l;
+      mtr_color_w <= mtr_metered_l ? mtr_color_next_l : SFU_GREEN;
     end
   end
 
   always @(posedge clk) begin
     mtr_index_w <= mtr_index_l;
     mtr_now_w   <= mtr_now_l;
-    mtr_w_cfg   <= mtr_cfg_l;
+    mtr_cfg_w   <= mtr_cfg_l;
     mtr_history <= {mtr_history[(HISTORY-1)*LOOP_BITS-1:0], mtr_loop_next_l};
   end
 
   // Write-back
   assign mtr_loop_w = mtr_history[LOOP_BITS-1:0];
-  assign mtr_w_tc   = mtr_loop_w[LOOP_TC_LSB+:TOKEN_BITS];
-  assign mtr_w_tp   = mtr_loop_w[LOOP_TP_LSB+:TOKEN_BITS];
+  assign mtr_tc_w   = mtr_loop_w[LOOP_TC_LSB+:TOKEN_BITS];
+  assign mtr_tp_w   = mtr_loop_w[LOOP_TP_LSB+:TOKEN_BITS];
 
   always @(*) begin
     mtr_st_wdata = {SFU_ST_BITS{1'b0}};
     if (!mtr_init_en) begin
       mtr_st_wdata[SFU_ST_TS_LSB+:SFU_TS_BITS] = mtr_now_w;
-      mtr_st_wdata[SFU_ST_TC_LSB+:TOKEN_BITS] = mtr_w_tc;
-      mtr_st_wdata[SFU_ST_TP_LSB+:TOKEN_BITS] = mtr_w_tp;
+      mtr_st_wdata[SFU_ST_TC_LSB+:TOKEN_BITS] = mtr_tc_w;
+      mtr_st_wdata[SFU_ST_TP_LSB+:TOKEN_BITS] = mtr_tp_w;
       mtr_st_wdata[SFU_ST_ENABLED_BIT] = mtr_loop_w[LOOP_ENABLED_BIT];
     end
   end

@@ -96,15 +96,15 @@ module dem_sfu_top (
   wire top_rst_n;
 
   // Counter pipeline
-  wire [SFU_PKT_BITS-1:0] ctr_w_packets;
-  wire [SFU_BYTE_BITS-1:0] ctr_w_bytes;
+  wire [SFU_PKT_BITS-1:0] ctr_packets_w;
+  wire [SFU_BYTE_BITS-1:0] ctr_bytes_w;
 
   // Meter pipeline
-  wire mtr_w_metered;
-  wire [SFU_COLOR_BITS-1:0] mtr_w_color;
-  wire [SFU_CFG_BITS-1:0] mtr_w_cfg;
-  wire [SFU_TOKEN_BITS-1:0] mtr_w_tc;
-  wire [SFU_TOKEN_BITS-1:0] mtr_w_tp;
+  wire mtr_metered_w;
+  wire [SFU_COLOR_BITS-1:0] mtr_color_w;
+  wire [SFU_CFG_BITS-1:0] mtr_cfg_w;
+  wire [SFU_TOKEN_BITS-1:0] mtr_tc_w;
+  wire [SFU_TOKEN_BITS-1:0] mtr_tp_w;
 
   // Command unit
   wire cmd_irq;
@@ -134,14 +134,14 @@ module dem_sfu_top (
   wire [SFU_MTR_INDEX_BITS-1:0] mtr_init_index;
 
   // Input registers
-  reg [SFU_CTR_OP_BITS-1:0] ctr_a_op;
-  reg [SFU_CTR_INDEX_BITS-1:0] ctr_a_index;
-  reg [SFU_PKT_BITS-1:0] ctr_a_packets;
-  reg [SFU_BYTE_BITS-1:0] ctr_a_bytes;
-  reg [SFU_MTR_OP_BITS-1:0] mtr_a_op;
-  reg [SFU_MTR_INDEX_BITS-1:0] mtr_a_index;
-  reg mtr_a_fill;
-  reg [SFU_CFG_BITS-1:0] mtr_a_cfg;
+  reg [SFU_CTR_OP_BITS-1:0] ctr_op_a;
+  reg [SFU_CTR_INDEX_BITS-1:0] ctr_index_a;
+  reg [SFU_PKT_BITS-1:0] ctr_packets_a;
+  reg [SFU_BYTE_BITS-1:0] ctr_bytes_a;
+  reg [SFU_MTR_OP_BITS-1:0] mtr_op_a;
+  reg [SFU_MTR_INDEX_BITS-1:0] mtr_index_a;
+  reg mtr_fill_a;
+  reg [SFU_CFG_BITS-1:0] mtr_cfg_a;
   reg [SFU_LEN_BITS-1:0] top_length_a;
 
   // Spine registers, indexed by stage
@@ -258,11 +258,11 @@ module dem_sfu_top (
   // Input registers: control
   always @(posedge clk or negedge top_rst_n) begin
     if (!top_rst_n) begin
-      ctr_a_op <= SFU_CTR_OP_NONE;
-      mtr_a_op <= SFU_MTR_OP_NONE;
+      ctr_op_a <= SFU_CTR_OP_NONE;
+      mtr_op_a <= SFU_MTR_OP_NONE;
     end else begin
-      ctr_a_op <= top_ctr_op_in;
-      mtr_a_op <= top_mtr_op_in;
+      ctr_op_a <= top_ctr_op_in;
+      mtr_op_a <= top_mtr_op_in;
     end
   end
 
@@ -270,13 +270,13 @@ module dem_sfu_top (
   // operation takes the slot.
   always @(posedge clk) begin
     top_length_a <= sfu_in_valid ? sfu_in_length : {SFU_LEN_BITS{1'b0}};
-    ctr_a_index  <= sfu_in_valid ? sfu_in_ctr_index : cmd_op_index[SFU_CTR_INDEX_BITS-1:0];
-    mtr_a_index  <= sfu_in_valid ? sfu_in_mtr_index : cmd_op_index[SFU_MTR_INDEX_BITS-1:0];
+    ctr_index_a  <= sfu_in_valid ? sfu_in_ctr_index : cmd_op_index[SFU_CTR_INDEX_BITS-1:0];
+    mtr_index_a  <= sfu_in_valid ? sfu_in_mtr_index : cmd_op_index[SFU_MTR_INDEX_BITS-1:0];
     if (top_op_take) begin
-      ctr_a_packets <= cmd_op_packets;
-      ctr_a_bytes <= cmd_op_bytes;
-      mtr_a_fill <= cmd_op_fill;
-      mtr_a_cfg <= cmd_op_cfg;
+      ctr_packets_a <= cmd_op_packets;
+      ctr_bytes_a <= cmd_op_bytes;
+      mtr_fill_a <= cmd_op_fill;
+      mtr_cfg_a <= cmd_op_cfg;
     end
   end
 
@@ -313,8 +313,8 @@ module dem_sfu_top (
   end
 
   // Stage taps
-  wire [SFU_COLOR_BITS-1:0] mtr_a_color;
-  wire [SFU_TS_BITS-1:0] mtr_a_now;
+  wire [SFU_COLOR_BITS-1:0] mtr_color_a;
+  wire [SFU_TS_BITS-1:0] mtr_now_a;
   wire [SFU_KIND_BITS-1:0] top_kind_w;
   wire top_packet_w;
   wire top_count_w;
@@ -323,8 +323,8 @@ module dem_sfu_top (
   wire [SFU_COLOR_BITS-1:0] top_color_w;
   wire [SFU_STAMP_BITS-1:0] top_stamp_w;
 
-  assign mtr_a_color = top_color_stage[SFU_STAGE_A];
-  assign mtr_a_now = top_stamp_stage[SFU_STAGE_A][SFU_TS_BITS-1:0];
+  assign mtr_color_a = top_color_stage[SFU_STAGE_A];
+  assign mtr_now_a = top_stamp_stage[SFU_STAGE_A][SFU_TS_BITS-1:0];
   assign top_kind_w = top_kind_stage[SFU_STAGE_W];
   assign top_packet_w = (top_kind_w == SFU_KIND_PACKET);
   assign top_count_w = top_count_stage[SFU_STAGE_W];
@@ -349,13 +349,13 @@ module dem_sfu_top (
     end else begin
       top_out_valid_o   <= top_packet_w;
       top_out_counted_o <= top_packet_w & top_count_w;
-      top_out_metered_o <= top_packet_w & mtr_w_metered;
+      top_out_metered_o <= top_packet_w & mtr_metered_w;
       top_out_init_o    <= top_packet_w & top_init_w;
     end
   end
 
   always @(posedge clk) begin
-    top_out_color_o <= mtr_w_metered ? mtr_w_color : top_color_w;
+    top_out_color_o <= mtr_metered_w ? mtr_color_w : top_color_w;
     top_out_tag_o   <= top_tag_w;
   end
 
@@ -373,13 +373,13 @@ module dem_sfu_top (
       .rst_n(top_rst_n),
       .ctr_init_en(ctr_init_en),
       .ctr_init_index(ctr_init_index),
-      .ctr_a_op(ctr_a_op),
-      .ctr_a_index(ctr_a_index),
-      .ctr_a_length(top_length_a),
-      .ctr_a_packets(ctr_a_packets),
-      .ctr_a_bytes(ctr_a_bytes),
-      .ctr_w_packets(ctr_w_packets),
-      .ctr_w_bytes(ctr_w_bytes)
+      .ctr_op_a(ctr_op_a),
+      .ctr_index_a(ctr_index_a),
+      .ctr_length_a(top_length_a),
+      .ctr_packets_a(ctr_packets_a),
+      .ctr_bytes_a(ctr_bytes_a),
+      .ctr_packets_w(ctr_packets_w),
+      .ctr_bytes_w(ctr_bytes_w)
   );
 
   // Meter pipeline
@@ -388,18 +388,18 @@ module dem_sfu_top (
       .rst_n(top_rst_n),
       .mtr_init_en(mtr_init_en),
       .mtr_init_index(mtr_init_index),
-      .mtr_a_op(mtr_a_op),
-      .mtr_a_index(mtr_a_index),
-      .mtr_a_length(top_length_a),
-      .mtr_a_color(mtr_a_color),
-      .mtr_a_now(mtr_a_now),
-      .mtr_a_fill(mtr_a_fill),
-      .mtr_a_cfg(mtr_a_cfg),
-      .mtr_w_metered(mtr_w_metered),
-      .mtr_w_color(mtr_w_color),
-      .mtr_w_cfg(mtr_w_cfg),
-      .mtr_w_tc(mtr_w_tc),
-      .mtr_w_tp(mtr_w_tp)
+      .mtr_op_a(mtr_op_a),
+      .mtr_index_a(mtr_index_a),
+      .mtr_length_a(top_length_a),
+      .mtr_color_a(mtr_color_a),
+      .mtr_now_a(mtr_now_a),
+      .mtr_fill_a(mtr_fill_a),
+      .mtr_cfg_a(mtr_cfg_a),
+      .mtr_metered_w(mtr_metered_w),
+      .mtr_color_w(mtr_color_w),
+      .mtr_cfg_w(mtr_cfg_w),
+      .mtr_tc_w(mtr_tc_w),
+      .mtr_tp_w(mtr_tp_w)
   );
 
   // Command unit
@@ -444,11 +444,11 @@ module dem_sfu_top (
       .cmd_cpl_kind(top_kind_w),
       .cmd_cpl_tag(top_tag_w),
       .cmd_cpl_stamp(top_stamp_w),
-      .cmd_cpl_packets(ctr_w_packets),
-      .cmd_cpl_bytes(ctr_w_bytes),
-      .cmd_cpl_cfg(mtr_w_cfg),
-      .cmd_cpl_tc(mtr_w_tc),
-      .cmd_cpl_tp(mtr_w_tp),
+      .cmd_cpl_packets(ctr_packets_w),
+      .cmd_cpl_bytes(ctr_bytes_w),
+      .cmd_cpl_cfg(mtr_cfg_w),
+      .cmd_cpl_tc(mtr_tc_w),
+      .cmd_cpl_tp(mtr_tp_w),
       .cmd_out_valid(top_out_valid_o),
       .cmd_out_color(top_out_color_o),
       .cmd_out_metered(top_out_metered_o),

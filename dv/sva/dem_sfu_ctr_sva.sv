@@ -4,13 +4,13 @@ module dem_sfu_ctr_sva (
     rst_n,
     ctr_init_en,
     ctr_init_index,
-    ctr_a_op,
-    ctr_a_index,
-    ctr_a_length,
-    ctr_a_packets,
-    ctr_a_bytes,
-    ctr_w_packets,
-    ctr_w_bytes,
+    ctr_op_a,
+    ctr_index_a,
+    ctr_length_a,
+    ctr_packets_a,
+    ctr_bytes_a,
+    ctr_packets_w,
+    ctr_bytes_w,
     ctr_touch,
     ctr_op_m3,
     ctr_distance_m3,
@@ -39,13 +39,13 @@ module dem_sfu_ctr_sva (
   input logic rst_n;
   input logic ctr_init_en;
   input logic [SFU_CTR_INDEX_BITS-1:0] ctr_init_index;
-  input logic [SFU_CTR_OP_BITS-1:0] ctr_a_op;
-  input logic [SFU_CTR_INDEX_BITS-1:0] ctr_a_index;
-  input logic [SFU_LEN_BITS-1:0] ctr_a_length;
-  input logic [SFU_PKT_BITS-1:0] ctr_a_packets;
-  input logic [SFU_BYTE_BITS-1:0] ctr_a_bytes;
-  input logic [SFU_PKT_BITS-1:0] ctr_w_packets;
-  input logic [SFU_BYTE_BITS-1:0] ctr_w_bytes;
+  input logic [SFU_CTR_OP_BITS-1:0] ctr_op_a;
+  input logic [SFU_CTR_INDEX_BITS-1:0] ctr_index_a;
+  input logic [SFU_LEN_BITS-1:0] ctr_length_a;
+  input logic [SFU_PKT_BITS-1:0] ctr_packets_a;
+  input logic [SFU_BYTE_BITS-1:0] ctr_bytes_a;
+  input logic [SFU_PKT_BITS-1:0] ctr_packets_w;
+  input logic [SFU_BYTE_BITS-1:0] ctr_bytes_w;
   input logic [SFU_STAGE_W:SFU_STAGE_R] ctr_touch;
   input logic [SFU_CTR_OP_BITS-1:0] ctr_op_m3;
   input logic [SFU_FWD_BITS-1:0] ctr_distance_m3;
@@ -96,8 +96,8 @@ module dem_sfu_ctr_sva (
       end
       slot_touch <= '0;
     end else begin
-      slot_op[SFU_STAGE_R] <= ctr_a_op;
-      slot_touch[SFU_STAGE_R] <= op_touches(ctr_a_op);
+      slot_op[SFU_STAGE_R] <= ctr_op_a;
+      slot_touch[SFU_STAGE_R] <= op_touches(ctr_op_a);
       for (int stage = SFU_STAGE_R + 1; stage <= LAST_STAGE; stage++) begin
         slot_op[stage] <= slot_op[stage-1];
         slot_touch[stage] <= slot_touch[stage-1];
@@ -106,9 +106,9 @@ module dem_sfu_ctr_sva (
   end
 
   always_ff @(posedge clk) begin
-    slot_index[SFU_STAGE_R]  <= ctr_a_index;
-    slot_length[SFU_STAGE_R] <= ctr_a_length;
-    slot_data[SFU_STAGE_R]   <= {ctr_a_bytes, ctr_a_packets};
+    slot_index[SFU_STAGE_R]  <= ctr_index_a;
+    slot_length[SFU_STAGE_R] <= ctr_length_a;
+    slot_data[SFU_STAGE_R]   <= {ctr_bytes_a, ctr_packets_a};
     for (int stage = SFU_STAGE_R + 1; stage <= LAST_STAGE; stage++) begin
       slot_index[stage] <= slot_index[stage-1];
     end
@@ -187,15 +187,15 @@ module dem_sfu_ctr_sva (
   // Slot input
   logic op_legal_a;
 
-  assign op_legal_a = (ctr_a_op == SFU_CTR_OP_NONE) || op_touches(ctr_a_op);
+  assign op_legal_a = (ctr_op_a == SFU_CTR_OP_NONE) || op_touches(ctr_op_a);
 
   a_op_code :
   assert property (@(posedge clk) disable iff (!rst_n) op_legal_a)
-  else $error("counter op code %0d", $sampled(ctr_a_op));
+  else $error("counter op code %0d", $sampled(ctr_op_a));
 
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctr_init_en |-> (ctr_a_op == SFU_CTR_OP_NONE) && (slot_touch[SFU_STAGE_W:SFU_STAGE_R] == '0))
+      ctr_init_en |-> (ctr_op_a == SFU_CTR_OP_NONE) && (slot_touch[SFU_STAGE_W:SFU_STAGE_R] == '0))
   else $error("counter op in flight during the init sweep");
 
   a_index_zeroed :
@@ -207,7 +207,7 @@ module dem_sfu_ctr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         ctr_init_en,
-        ctr_a_op,
+        ctr_op_a,
         ctr_touch,
         ctr_op_m3,
         ctr_distance_m3,
@@ -315,7 +315,7 @@ module dem_sfu_ctr_sva (
   // Read result
   a_read_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      touch_w |-> {ctr_w_bytes, ctr_w_packets} == state_w)
+      touch_w |-> {ctr_bytes_w, ctr_packets_w} == state_w)
   else $error("counter result at _w differs from the state selected at _l");
 
   // Memory ports
@@ -363,13 +363,13 @@ bind dem_sfu_ctr dem_sfu_ctr_sva u_dem_sfu_ctr_sva (
     .rst_n(rst_n),
     .ctr_init_en(ctr_init_en),
     .ctr_init_index(ctr_init_index),
-    .ctr_a_op(ctr_a_op),
-    .ctr_a_index(ctr_a_index),
-    .ctr_a_length(ctr_a_length),
-    .ctr_a_packets(ctr_a_packets),
-    .ctr_a_bytes(ctr_a_bytes),
-    .ctr_w_packets(ctr_w_packets),
-    .ctr_w_bytes(ctr_w_bytes),
+    .ctr_op_a(ctr_op_a),
+    .ctr_index_a(ctr_index_a),
+    .ctr_length_a(ctr_length_a),
+    .ctr_packets_a(ctr_packets_a),
+    .ctr_bytes_a(ctr_bytes_a),
+    .ctr_packets_w(ctr_packets_w),
+    .ctr_bytes_w(ctr_bytes_w),
     .ctr_touch(ctr_touch),
     .ctr_op_m3(ctr_op_m3),
     .ctr_distance_m3(ctr_distance_m3),

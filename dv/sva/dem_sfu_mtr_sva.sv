@@ -4,8 +4,8 @@ module dem_sfu_mtr_sva (
     rst_n,
     mtr_init_en,
     mtr_init_index,
-    mtr_a_op,
-    mtr_a_cfg,
+    mtr_op_a,
+    mtr_cfg_a,
     mtr_op_r,
     mtr_op_q,
     mtr_op_m1,
@@ -31,8 +31,8 @@ module dem_sfu_mtr_sva (
     mtr_cfg_we,
     mtr_st_rd_en,
     mtr_st_wr_en,
-    mtr_w_metered,
-    mtr_w_color
+    mtr_metered_w,
+    mtr_color_w
 );
   `include "dem_sfu_defs.vh"
 
@@ -47,8 +47,8 @@ module dem_sfu_mtr_sva (
   input logic rst_n;
   input logic mtr_init_en;
   input logic [SFU_MTR_INDEX_BITS-1:0] mtr_init_index;
-  input logic [SFU_MTR_OP_BITS-1:0] mtr_a_op;
-  input logic [SFU_CFG_BITS-1:0] mtr_a_cfg;
+  input logic [SFU_MTR_OP_BITS-1:0] mtr_op_a;
+  input logic [SFU_CFG_BITS-1:0] mtr_cfg_a;
   input logic [SFU_MTR_OP_BITS-1:0] mtr_op_r;
   input logic [SFU_MTR_OP_BITS-1:0] mtr_op_q;
   input logic [SFU_MTR_OP_BITS-1:0] mtr_op_m1;
@@ -74,8 +74,8 @@ module dem_sfu_mtr_sva (
   input logic mtr_cfg_we;
   input logic mtr_st_rd_en;
   input logic mtr_st_wr_en;
-  input logic mtr_w_metered;
-  input logic [SFU_COLOR_BITS-1:0] mtr_w_color;
+  input logic mtr_metered_w;
+  input logic [SFU_COLOR_BITS-1:0] mtr_color_w;
 
   function automatic logic [SFU_TOKEN_BITS-1:0] burst_tokens(
       input logic [SFU_BURST_BITS-1:0] burst);
@@ -113,7 +113,7 @@ module dem_sfu_mtr_sva (
 
   // The configuration each SET brings, carried here to _l on our own
   always_ff @(posedge clk) begin
-    set_cfg_pipe[1] <= mtr_a_cfg;
+    set_cfg_pipe[1] <= mtr_cfg_a;
     for (int stage = 2; stage <= SET_PIPE; stage++) begin
       set_cfg_pipe[stage] <= set_cfg_pipe[stage-1];
     end
@@ -162,8 +162,8 @@ module dem_sfu_mtr_sva (
     mtr_cfg_we,
     mtr_st_rd_en,
     mtr_st_wr_en,
-    mtr_w_metered,
-    mtr_w_color
+    mtr_metered_w,
+    mtr_color_w
   };
 
   // Forwarding
@@ -209,7 +209,7 @@ module dem_sfu_mtr_sva (
   // Init sweep owns both memories, so no slot may be in the unit
   a_init_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mtr_init_en |-> (mtr_a_op == SFU_MTR_OP_NONE) && !pipe_busy)
+      mtr_init_en |-> (mtr_op_a == SFU_MTR_OP_NONE) && !pipe_busy)
   else $error("slot in the meter pipeline during the init sweep");
 
   // Control known after reset
@@ -254,8 +254,8 @@ bind dem_sfu_mtr dem_sfu_mtr_sva u_dem_sfu_mtr_sva (
     .rst_n(rst_n),
     .mtr_init_en(mtr_init_en),
     .mtr_init_index(mtr_init_index),
-    .mtr_a_op(mtr_a_op),
-    .mtr_a_cfg(mtr_a_cfg),
+    .mtr_op_a(mtr_op_a),
+    .mtr_cfg_a(mtr_cfg_a),
     .mtr_op_r(mtr_op_r),
     .mtr_op_q(mtr_op_q),
     .mtr_op_m1(mtr_op_m1),
@@ -281,6 +281,6 @@ bind dem_sfu_mtr dem_sfu_mtr_sva u_dem_sfu_mtr_sva (
     .mtr_cfg_we(mtr_cfg_we),
     .mtr_st_rd_en(mtr_st_rd_en),
     .mtr_st_wr_en(mtr_st_wr_en),
-    .mtr_w_metered(mtr_w_metered),
-    .mtr_w_color(mtr_w_color)
+    .mtr_metered_w(mtr_metered_w),
+    .mtr_color_w(mtr_color_w)
 );

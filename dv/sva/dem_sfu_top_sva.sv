@@ -44,17 +44,17 @@ module dem_sfu_top_sva (
     cmd_op_bytes,
     cmd_op_cfg,
     cmd_op_take,
-    ctr_a_op,
-    ctr_a_index,
-    ctr_a_length,
-    ctr_a_packets,
-    ctr_a_bytes,
-    mtr_a_op,
-    mtr_a_index,
-    mtr_a_color,
-    mtr_a_now,
-    mtr_a_fill,
-    mtr_a_cfg,
+    ctr_op_a,
+    ctr_index_a,
+    ctr_length_a,
+    ctr_packets_a,
+    ctr_bytes_a,
+    mtr_op_a,
+    mtr_index_a,
+    mtr_color_a,
+    mtr_now_a,
+    mtr_fill_a,
+    mtr_cfg_a,
     cmd_cpl_valid,
     cmd_cpl_kind,
     cmd_cpl_tag,
@@ -110,17 +110,17 @@ module dem_sfu_top_sva (
   input wire [SFU_BYTE_BITS-1:0] cmd_op_bytes;
   input wire [SFU_CFG_BITS-1:0] cmd_op_cfg;
   input wire cmd_op_take;
-  input wire [SFU_CTR_OP_BITS-1:0] ctr_a_op;
-  input wire [SFU_CTR_INDEX_BITS-1:0] ctr_a_index;
-  input wire [SFU_LEN_BITS-1:0] ctr_a_length;
-  input wire [SFU_PKT_BITS-1:0] ctr_a_packets;
-  input wire [SFU_BYTE_BITS-1:0] ctr_a_bytes;
-  input wire [SFU_MTR_OP_BITS-1:0] mtr_a_op;
-  input wire [SFU_MTR_INDEX_BITS-1:0] mtr_a_index;
-  input wire [SFU_COLOR_BITS-1:0] mtr_a_color;
-  input wire [SFU_TS_BITS-1:0] mtr_a_now;
-  input wire mtr_a_fill;
-  input wire [SFU_CFG_BITS-1:0] mtr_a_cfg;
+  input wire [SFU_CTR_OP_BITS-1:0] ctr_op_a;
+  input wire [SFU_CTR_INDEX_BITS-1:0] ctr_index_a;
+  input wire [SFU_LEN_BITS-1:0] ctr_length_a;
+  input wire [SFU_PKT_BITS-1:0] ctr_packets_a;
+  input wire [SFU_BYTE_BITS-1:0] ctr_bytes_a;
+  input wire [SFU_MTR_OP_BITS-1:0] mtr_op_a;
+  input wire [SFU_MTR_INDEX_BITS-1:0] mtr_index_a;
+  input wire [SFU_COLOR_BITS-1:0] mtr_color_a;
+  input wire [SFU_TS_BITS-1:0] mtr_now_a;
+  input wire mtr_fill_a;
+  input wire [SFU_CFG_BITS-1:0] mtr_cfg_a;
   input wire cmd_cpl_valid;
   input wire [SFU_KIND_BITS-1:0] cmd_cpl_kind;
   input wire [SFU_TAG_BITS-1:0] cmd_cpl_tag;
@@ -488,37 +488,37 @@ module dem_sfu_top_sva (
   // Accept mux: what the units see in the accept cycle
   a_slot_ops :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctr_a_op == due_ctr_op_a && mtr_a_op == due_mtr_op_a)
-  else $error("slot with counter op %0d and meter op %0d", $sampled(ctr_a_op), $sampled(mtr_a_op));
+      ctr_op_a == due_ctr_op_a && mtr_op_a == due_mtr_op_a)
+  else $error("slot with counter op %0d and meter op %0d", $sampled(ctr_op_a), $sampled(mtr_op_a));
 
   a_slot_ctr_index :
   assert property (@(posedge clk) disable iff (checks_off)
-      due_packet_a || ctr_a_op != SFU_CTR_OP_NONE |-> ctr_a_index == due_ctr_index_a)
-  else $error("slot with counter index %0d", $sampled(ctr_a_index));
+      due_packet_a || ctr_op_a != SFU_CTR_OP_NONE |-> ctr_index_a == due_ctr_index_a)
+  else $error("slot with counter index %0d", $sampled(ctr_index_a));
 
   a_slot_mtr_index :
   assert property (@(posedge clk) disable iff (checks_off)
-      due_packet_a || mtr_a_op != SFU_MTR_OP_NONE |-> mtr_a_index == due_mtr_index_a)
-  else $error("slot with meter index %0d", $sampled(mtr_a_index));
+      due_packet_a || mtr_op_a != SFU_MTR_OP_NONE |-> mtr_index_a == due_mtr_index_a)
+  else $error("slot with meter index %0d", $sampled(mtr_index_a));
 
   a_slot_packet_fields :
   assert property (@(posedge clk) disable iff (checks_off)
-      due_packet_a |-> ctr_a_length == due_length_a && mtr_a_color == due_color_a)
-  else $error("packet slot with length %0d", $sampled(ctr_a_length));
+      due_packet_a |-> ctr_length_a == due_length_a && mtr_color_a == due_color_a)
+  else $error("packet slot with length %0d", $sampled(ctr_length_a));
 
   a_slot_write_data :
   assert property (@(posedge clk) disable iff (checks_off)
-      ctr_a_op == SFU_CTR_OP_WRITE |-> ctr_a_packets == due_packets_a && ctr_a_bytes == due_bytes_a)
+      ctr_op_a == SFU_CTR_OP_WRITE |-> ctr_packets_a == due_packets_a && ctr_bytes_a == due_bytes_a)
   else $error("CTR_WRITE slot with counts other than offered");
 
   a_slot_set_data :
   assert property (@(posedge clk) disable iff (checks_off)
-      mtr_a_op == SFU_MTR_OP_SET |-> mtr_a_fill == due_fill_a && mtr_a_cfg == due_cfg_a)
+      mtr_op_a == SFU_MTR_OP_SET |-> mtr_fill_a == due_fill_a && mtr_cfg_a == due_cfg_a)
   else $error("MTR_SET slot with a configuration other than offered");
 
   a_slot_now :
-  assert property (@(posedge clk) disable iff (checks_off) accepting |-> mtr_a_now == due_now_a)
-  else $error("slot time %0d, %0d due", $sampled(mtr_a_now), $sampled(due_now_a));
+  assert property (@(posedge clk) disable iff (checks_off) accepting |-> mtr_now_a == due_now_a)
+  else $error("slot time %0d, %0d due", $sampled(mtr_now_a), $sampled(due_now_a));
 
   // Fixed latency, in order, tag returned
   a_latency :
@@ -699,17 +699,17 @@ bind dem_sfu_top dem_sfu_top_sva u_dem_sfu_top_sva (
     .cmd_op_bytes(cmd_op_bytes),
     .cmd_op_cfg(cmd_op_cfg),
     .cmd_op_take(top_op_take),
-    .ctr_a_op(ctr_a_op),
-    .ctr_a_index(ctr_a_index),
-    .ctr_a_length(top_length_a),
-    .ctr_a_packets(ctr_a_packets),
-    .ctr_a_bytes(ctr_a_bytes),
-    .mtr_a_op(mtr_a_op),
-    .mtr_a_index(mtr_a_index),
-    .mtr_a_color(mtr_a_color),
-    .mtr_a_now(mtr_a_now),
-    .mtr_a_fill(mtr_a_fill),
-    .mtr_a_cfg(mtr_a_cfg),
+    .ctr_op_a(ctr_op_a),
+    .ctr_index_a(ctr_index_a),
+    .ctr_length_a(top_length_a),
+    .ctr_packets_a(ctr_packets_a),
+    .ctr_bytes_a(ctr_bytes_a),
+    .mtr_op_a(mtr_op_a),
+    .mtr_index_a(mtr_index_a),
+    .mtr_color_a(mtr_color_a),
+    .mtr_now_a(mtr_now_a),
+    .mtr_fill_a(mtr_fill_a),
+    .mtr_cfg_a(mtr_cfg_a),
     .cmd_cpl_valid(cmd_cpl_valid),
     .cmd_cpl_kind(top_kind_w),
     .cmd_cpl_tag(top_tag_w),

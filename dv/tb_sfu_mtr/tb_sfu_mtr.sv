@@ -43,36 +43,36 @@ module tb_sfu_mtr;
   // Unit ports
   logic mtr_init_en = 1'b0;
   logic [SFU_MTR_INDEX_BITS-1:0] mtr_init_index = '0;
-  logic [SFU_MTR_OP_BITS-1:0] mtr_a_op = SFU_MTR_OP_NONE;
-  logic [SFU_MTR_INDEX_BITS-1:0] mtr_a_index = '0;
-  logic [SFU_LEN_BITS-1:0] mtr_a_length = '0;
-  logic [SFU_COLOR_BITS-1:0] mtr_a_color = '0;
-  logic [SFU_TS_BITS-1:0] mtr_a_now = '0;
-  logic mtr_a_fill = 1'b0;
-  logic [SFU_CFG_BITS-1:0] mtr_a_cfg = '0;
-  wire mtr_w_metered;
-  wire [SFU_COLOR_BITS-1:0] mtr_w_color;
-  wire [SFU_CFG_BITS-1:0] mtr_w_cfg;
-  wire [SFU_TOKEN_BITS-1:0] mtr_w_tc;
-  wire [SFU_TOKEN_BITS-1:0] mtr_w_tp;
+  logic [SFU_MTR_OP_BITS-1:0] mtr_op_a = SFU_MTR_OP_NONE;
+  logic [SFU_MTR_INDEX_BITS-1:0] mtr_index_a = '0;
+  logic [SFU_LEN_BITS-1:0] mtr_length_a = '0;
+  logic [SFU_COLOR_BITS-1:0] mtr_color_a = '0;
+  logic [SFU_TS_BITS-1:0] mtr_now_a = '0;
+  logic mtr_fill_a = 1'b0;
+  logic [SFU_CFG_BITS-1:0] mtr_cfg_a = '0;
+  wire mtr_metered_w;
+  wire [SFU_COLOR_BITS-1:0] mtr_color_w;
+  wire [SFU_CFG_BITS-1:0] mtr_cfg_w;
+  wire [SFU_TOKEN_BITS-1:0] mtr_tc_w;
+  wire [SFU_TOKEN_BITS-1:0] mtr_tp_w;
 
   dem_sfu_mtr u_mtr (
       .clk(clk),
       .rst_n(rst_n),
       .mtr_init_en(mtr_init_en),
       .mtr_init_index(mtr_init_index),
-      .mtr_a_op(mtr_a_op),
-      .mtr_a_index(mtr_a_index),
-      .mtr_a_length(mtr_a_length),
-      .mtr_a_color(mtr_a_color),
-      .mtr_a_now(mtr_a_now),
-      .mtr_a_fill(mtr_a_fill),
-      .mtr_a_cfg(mtr_a_cfg),
-      .mtr_w_metered(mtr_w_metered),
-      .mtr_w_color(mtr_w_color),
-      .mtr_w_cfg(mtr_w_cfg),
-      .mtr_w_tc(mtr_w_tc),
-      .mtr_w_tp(mtr_w_tp)
+      .mtr_op_a(mtr_op_a),
+      .mtr_index_a(mtr_index_a),
+      .mtr_length_a(mtr_length_a),
+      .mtr_color_a(mtr_color_a),
+      .mtr_now_a(mtr_now_a),
+      .mtr_fill_a(mtr_fill_a),
+      .mtr_cfg_a(mtr_cfg_a),
+      .mtr_metered_w(mtr_metered_w),
+      .mtr_color_w(mtr_color_w),
+      .mtr_cfg_w(mtr_cfg_w),
+      .mtr_tc_w(mtr_tc_w),
+      .mtr_tp_w(mtr_tp_w)
   );
 
   // Model of every meter, in the units of the specification
@@ -353,33 +353,33 @@ module tb_sfu_mtr;
       void'(expect_queue.pop_front());
     end
     checks++;
-    if (mtr_w_metered !== want.metered) begin
+    if (mtr_metered_w !== want.metered) begin
       report_error($sformatf(
                    "op %0d meter %0d: metered %b, expected %b",
                    want.op,
                    want.index,
-                   mtr_w_metered,
+                   mtr_metered_w,
                    want.metered
                    ));
-    end else if (want.metered && mtr_w_color !== want.color) begin
+    end else if (want.metered && mtr_color_w !== want.color) begin
       report_error(
           $sformatf(
-          "op %0d meter %0d: color %0d, expected %0d", want.op, want.index, mtr_w_color, want.color
+          "op %0d meter %0d: color %0d, expected %0d", want.op, want.index, mtr_color_w, want.color
           ));
     end
     if (due && want.op == SFU_MTR_OP_READ) begin
       checks++;
-      if (mtr_w_cfg !== want.cfg) begin
+      if (mtr_cfg_w !== want.cfg) begin
         report_error(
             $sformatf(
-            "READ meter %0d: configuration %h, expected %h", want.index, mtr_w_cfg, want.cfg));
+            "READ meter %0d: configuration %h, expected %h", want.index, mtr_cfg_w, want.cfg));
       end
-      if (mtr_w_tc !== want.tc || mtr_w_tp !== want.tp) begin
+      if (mtr_tc_w !== want.tc || mtr_tp_w !== want.tp) begin
         report_error($sformatf(
                      "READ meter %0d: Tc %0d Tp %0d, expected %0d %0d",
                      want.index,
-                     mtr_w_tc,
-                     mtr_w_tp,
+                     mtr_tc_w,
+                     mtr_tp_w,
                      want.tc,
                      want.tp
                      ));
@@ -398,12 +398,12 @@ module tb_sfu_mtr;
 
   // Empty slot, its fields noise
   task automatic drive_none();
-    mtr_a_op = SFU_MTR_OP_NONE;
-    mtr_a_index = SFU_MTR_INDEX_BITS'($urandom);
-    mtr_a_length = SFU_LEN_BITS'($urandom);
-    mtr_a_color = SFU_COLOR_BITS'($urandom);
-    mtr_a_fill = 1'($urandom);
-    mtr_a_cfg = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
+    mtr_op_a = SFU_MTR_OP_NONE;
+    mtr_index_a = SFU_MTR_INDEX_BITS'($urandom);
+    mtr_length_a = SFU_LEN_BITS'($urandom);
+    mtr_color_a = SFU_COLOR_BITS'($urandom);
+    mtr_fill_a = 1'($urandom);
+    mtr_cfg_a = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
   endtask
 
   // One falling edge: check the slot at _w, then present an empty slot
@@ -441,7 +441,7 @@ module tb_sfu_mtr;
       end
       mtr_init_en = 1'b1;
       mtr_init_index = SFU_MTR_INDEX_BITS'(meter);
-      mtr_a_now = stamp[T-1:0];
+      mtr_now_a = stamp[T-1:0];
       stamp++;
     end
   endtask
@@ -594,23 +594,23 @@ module tb_sfu_mtr;
     result.due = falls + longint'(CHECK_DELAY);
     if (op != SFU_MTR_OP_NONE) expect_queue.push_back(result);
 
-    mtr_a_op = op;
-    mtr_a_index = SFU_MTR_INDEX_BITS'(meter);
-    mtr_a_length = length[SFU_LEN_BITS-1:0];
-    mtr_a_color = color;
-    mtr_a_now = now[T-1:0];
-    mtr_a_fill = fill;
-    mtr_a_cfg = pack_cfg(cir, pir, cbs, pbs, enable, aware);
+    mtr_op_a = op;
+    mtr_index_a = SFU_MTR_INDEX_BITS'(meter);
+    mtr_length_a = length[SFU_LEN_BITS-1:0];
+    mtr_color_a = color;
+    mtr_now_a = now[T-1:0];
+    mtr_fill_a = fill;
+    mtr_cfg_a = pack_cfg(cir, pir, cbs, pbs, enable, aware);
     if (op != SFU_MTR_OP_SET) drive_noise();
-    if (op == SFU_MTR_OP_NONE) mtr_a_index = SFU_MTR_INDEX_BITS'($urandom);
+    if (op == SFU_MTR_OP_NONE) mtr_index_a = SFU_MTR_INDEX_BITS'($urandom);
     slots++;
     stamp++;
   endtask
 
   // Arguments a slot does not use carry noise
   task automatic drive_noise();
-    mtr_a_fill = 1'($urandom);
-    mtr_a_cfg  = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
+    mtr_fill_a = 1'($urandom);
+    mtr_cfg_a  = SFU_CFG_BITS'({$urandom, $urandom, $urandom, $urandom});
   endtask
 
   // Traffic of one epoch, which may end in a reset
