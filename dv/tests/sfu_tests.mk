@@ -1,12 +1,13 @@
 # Stateful stage testbench runs
 
-SFU_SEEDS := dv/tests/cases/sfu_seeds.txt
+# Seeds of the main tests and of the directed tests
+SFU_SEEDS := dv/tests/cases/sfu_seeds.txt dv/tests/cases/sfu_directed_seeds.txt
 SFU_TB_TOP := tb
 SFU_TB_LIST := dv/tb_sfu/tb_sfu.f
 SFU_TB_NARROW_LIST := dv/tb_sfu/tb_sfu_narrow.f
 
 # Tests also run in the simulator from a random start state, at full size
-SFU_RANDOM_START := reset
+SFU_RANDOM_START := reset_mid
 
 # Tests that fail for a reason given in the README's known issues. They run
 # in every target as usual, but their failure does not fail the target.
