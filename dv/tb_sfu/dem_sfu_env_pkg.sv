@@ -563,6 +563,8 @@ package dem_sfu_env_pkg;
         if (vif.rst_n !== 1'b1) begin
           aborted = 1'b1;
         end else if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
+          if ($isunknown(vif.bresp))
+            sfu_log::error($sformatf("AXI: write to %h answered %b", addr, vif.bresp));
           resp = vif.bresp;
           break;
         end
@@ -622,6 +624,9 @@ package dem_sfu_env_pkg;
         if (vif.rst_n !== 1'b1) begin
           aborted = 1'b1;
         end else if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
+          if ($isunknown({vif.rdata, vif.rresp}))
+            sfu_log::error($sformatf(
+                           "AXI: read of %h returned %h, response %b", addr, vif.rdata, vif.rresp));
           data = vif.rdata;
           resp = vif.rresp;
           break;
@@ -1830,6 +1835,13 @@ package dem_sfu_env_pkg;
           continue;
         end
         flushed = 1'b0;
+        sfu_log::check(!$isunknown({vif.out_valid, vif.slot_req, clock.sys.irq}), $sformatf(
+                       "unknown sfu_out_valid %b, sfu_slot_req %b or irq %b at stamp %0d",
+                       vif.out_valid,
+                       vif.slot_req,
+                       clock.sys.irq,
+                       edge_number - 3
+                       ));
         result();
         accept(edge_number - 3);
       end
@@ -1846,6 +1858,15 @@ package dem_sfu_env_pkg;
         void'(flight.pop_front());
       end
       if (vif.out_valid === 1'b1) begin
+        if ($isunknown({vif.out_color, vif.out_tag, vif.out_counted, vif.out_metered})) begin
+          sfu_log::error($sformatf(
+                         "unknown result color %b tag %h counted %b metered %b",
+                         vif.out_color,
+                         vif.out_tag,
+                         vif.out_counted,
+                         vif.out_metered
+                         ));
+        end
         r.color = vif.out_color;
         r.tag = vif.out_tag;
         r.counted = vif.out_counted;
