@@ -264,10 +264,11 @@ package dem_sfu_env_pkg;
     kind_x_distance: cross cp_kind, cp_distance;
   endgroup
 
+  // A meter never gives color 3, so it shares the red bin of the cross and
+  // has its own bin for packets that keep it
   covergroup cg_color with function sample (bit [1:0] color, int mode);
-    cp_color: coverpoint color {
-      bins green = {0}; bins yellow = {1}; bins red = {2}; bins three = {3};
-    }
+    cp_color: coverpoint color {bins green = {0}; bins yellow = {1}; bins red = {2, 3};}
+    cp_three: coverpoint color {bins three = {3};}
     cp_mode: coverpoint mode {
       bins blind = {COV_MODE_BLIND};
       bins aware = {COV_MODE_AWARE};
@@ -277,16 +278,14 @@ package dem_sfu_env_pkg;
     color_x_mode: cross cp_color, cp_mode;
   endgroup
 
+  // Known opcodes end OK or BADARG, unknown ones BADCMD
   covergroup cg_op with function sample (bit [3:0] opcode, bit [3:0] status);
     cp_opcode: coverpoint opcode {
-      bins ctr_read = {1};
-      bins ctr_write = {2};
-      bins mtr_set = {3};
-      bins mtr_read = {4};
-      bins unknown = {0, [5 : 15]};
+      bins ctr_read = {1}; bins ctr_write = {2}; bins mtr_set = {3}; bins mtr_read = {4};
     }
-    cp_status: coverpoint status {bins ok = {0}; bins badcmd = {9}; bins badarg = {10};}
+    cp_status: coverpoint status {bins ok = {0}; bins badarg = {10};}
     opcode_x_status: cross cp_opcode, cp_status;
+    cp_unknown: coverpoint opcode iff (status == 9) {bins zero = {0}; bins high = {[5 : 15]};}
   endgroup
 
   // Doorbell refused on a full command queue, completion queue seen full
@@ -295,11 +294,13 @@ package dem_sfu_env_pkg;
     cp_completions_full: coverpoint completions_full {bins full = {1};}
   endgroup
 
-  // Slot requests by the work waiting: REFRESH due, software operation
+  // Slot requests by the work waiting: REFRESH due, software operation, both
   covergroup cg_request with function sample (bit refresh, bit software);
-    cp_refresh: coverpoint refresh;
-    cp_software: coverpoint software;
-    refresh_x_software: cross cp_refresh, cp_software;
+    cp_work: coverpoint {
+      refresh, software
+    } {
+      bins software = {2'b01}; bins refresh = {2'b10}; bins both = {2'b11};
+    }
   endgroup
 
   class dem_sfu_coverage;
