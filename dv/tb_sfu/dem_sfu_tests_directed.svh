@@ -493,11 +493,14 @@ class dem_sfu_directed_test extends dem_sfu_test;
       end
       first = env.clock.slot() + 1;
     end
-    vif.awvalid <= 1'b0;
-    vif.wvalid  <= 1'b0;
-    vif.arvalid <= 1'b0;
-    vif.bready  <= 1'b0;
-    vif.rready  <= 1'b0;
+    // Only what is still driven is taken back, because a master access may
+    // start in this time step and the simulators need not order two
+    // nonblocking writes to one signal from two processes
+    if (aw_on) vif.awvalid <= 1'b0;
+    if (w_on) vif.wvalid <= 1'b0;
+    if (ar_on) vif.arvalid <= 1'b0;
+    if (b_wait) vif.bready <= 1'b0;
+    if (r_wait) vif.rready <= 1'b0;
     result.done = !(aw_on || w_on || ar_on || b_wait || r_wait);
     sfu_log::check(result.done || vif.rst_n !== 1'b1, $sformatf(
                    "%s: AXI access planned for stamp %0d never finished", name, first));
