@@ -433,6 +433,8 @@ first idle input cycle in which no REFRESH is due. An operation whose
 doorbell is performed in the cycle before edge *d*, with the queue ahead of
 it empty, a completion entry free and initialisation over, is injectable
 from the cycle after edge *d* + 1, so its slot is edge *d* + 2 at the
+earliest. An operation doorbelled during initialisation moves to the issue
+register at the edge with stamp I, so its slot is edge I + 1 at the
 earliest.
 
 The completion of an operation whose slot is edge *e* enters the completion
@@ -450,8 +452,8 @@ cycle at or after the edge at which it fell due, ahead of any software
 operation. A REFRESH touches meter *k* mod M, where *k* counts the
 REFRESHes run since reset, starting at 0. If a REFRESH falls due at an edge
 while the previous one is still waiting from an earlier edge, the new one is
-dropped and counted in CNT_REFRESH_DROP, even when that edge is idle and the
-waiting one takes its slot. The waiting one keeps its meter.
+dropped and counted in CNT_REFRESH_DROP at that edge, even when the edge is
+idle and the waiting one takes its slot. The waiting one keeps its meter.
 
 A REFRESH refills its meter as under Refill, with no debit, and has no
 completion. A refresh made in time changes no later color, because refills
@@ -469,8 +471,8 @@ The stage asks the pipeline head for idle input cycles with
 arrive many cycles later. ``sfu_slot_req`` is high in cycle *t* exactly
 when both of these hold:
 
-* in cycle *t* - 1, a REFRESH was due or a software operation was in the
-  issue register;
+* in cycle *t* - 1, a REFRESH was waiting or fell due at the edge that ends
+  that cycle, or a software operation was in the issue register;
 * in cycles *t* - 15 to *t* - 1, ``sfu_slot_req`` was low and every input
   cycle held a packet (``sfu_in_valid`` high). Cycles before edge 3 count as
   idle input cycles.
@@ -684,7 +686,9 @@ CPL_POP acts whatever its strobes.
      - CPL_POP
      - WO
      -
-     - Any write removes the head. It is ignored when the queue is empty.
+     - Any write removes the head. It is ignored when the queue is empty
+       at the start of the cycle in which it is performed, even if a
+       completion enters the queue at the end of that cycle.
 
 The head registers read 0 while the completion queue is empty, and fields
 that do not apply to the head's operation read 0. The register header
