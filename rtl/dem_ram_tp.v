@@ -6,6 +6,7 @@ module dem_ram_tp #(
     parameter integer ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire                 clk,
+    input  wire                 rst_n,
     input  wire                 ram_rd_en,
     input  wire [ADDR_BITS-1:0] ram_rd_addr,
     output wire [    WIDTH-1:0] ram_rd_data,
@@ -30,6 +31,7 @@ module dem_ram_tp #(
           .ADDR_BITS(ADDR_BITS)
       ) u_macro (
           .clk(clk),
+          .rst_n(rst_n),
           .ram_rd_en(ram_rd_en),
           .ram_rd_addr(ram_rd_addr),
           .ram_rd_data(ram_rd_data),
@@ -47,7 +49,14 @@ module dem_ram_tp #(
         if (ram_wr_en) begin
           ram_array[ram_wr_addr] <= ram_wr_data;
         end
-        if (ram_rd_en) begin
+      end
+
+      // The read word is cleared by a reset, as the macro view's read select
+      // is, so that both views read zero until the first read.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_read_word <= {WIDTH{1'b0}};
+        end else if (ram_rd_en) begin
           ram_read_word <= ram_array[ram_rd_addr];
         end
       end

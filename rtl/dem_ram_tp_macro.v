@@ -9,6 +9,7 @@ module dem_ram_tp_macro #(
     parameter integer ADDR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire                 clk,
+    input  wire                 rst_n,
     input  wire                 ram_rd_en,
     input  wire [ADDR_BITS-1:0] ram_rd_addr,
     output wire [    WIDTH-1:0] ram_rd_data,
@@ -101,20 +102,30 @@ module dem_ram_tp_macro #(
   localparam integer LEAVES = 1 << $clog2(ROWS + 1);
   localparam integer NODES = 2 * LEAVES - 1;
 
+  // Read select copies, one for each slice of the word, so that no select
+  // flop drives the AND gates of the whole word
+  localparam integer SLICE_BITS = 32;
+  localparam integer SLICES = (WIDTH + SLICE_BITS - 1) / SLICE_BITS;
+
   // The macros leave a read and a write of the same word at the same edge
   // undefined. We hold each write in a register for a cycle and apply it at
   // the next edge, so a read of the word being written still finds the old
   // word in the macro. A read of the word held in the register takes it from
   // there instead, which is the newest value and spares the macro the clash.
+  // A reset drops the held write.
   reg ram_write_pending;
   reg [ADDR_BITS-1:0] ram_write_addr;
   reg [WIDTH-1:0] ram_write_word;
 
-  // The wrapper has no reset, so at power-up the held write may be taken as
-  // pending for one edge and store a random word. The stage's init sweep
-  // rewrites every word after reset, which covers it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_pending <= 1'b0;
+    end else begin
+      ram_write_pending <= ram_wr_en;
+    end
+  end
+
   always @(posedge clk) begin
-    ram_write_pending <= ram_wr_en;
     if (ram_wr_en) begin
       ram_write_addr <= ram_wr_addr;
       ram_write_word <= ram_wr_data;
@@ -123,16 +134,23 @@ module dem_ram_tp_macro #(
 
   // Bypass of the held write
   wire ram_read_held;
-  reg ram_bypass_hot;
+  reg [SLICES-1:0] ram_bypass_hot;
   reg [WIDTH-1:0] ram_bypass_word;
 
   assign ram_read_held = ram_write_pending && (ram_rd_addr == ram_write_addr);
 
   // The held word is taken at every read, so that the address compare
-  // drives one flop and not the enable of a whole word.
+  // drives the select flops and not the enable of a whole word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_bypass_hot <= {SLICES{1'b0}};
+    end else if (ram_rd_en) begin
+      ram_bypass_hot <= {SLICES{ram_read_held}};
+    end
+  end
+
   always @(posedge clk) begin
     if (ram_rd_en) begin
-      ram_bypass_hot  <= ram_read_held;
       ram_bypass_word <= ram_write_word;
     end
   end
@@ -144,11 +162,11 @@ module dem_ram_tp_macro #(
   wire [MACRO_ADDR_BITS-1:0] ram_write_macro_addr;
   wire [ROW_WIDTH-1:0] ram_write_row_word;
   wire [ROWS*WIDTH-1:0] ram_row_rdata;
-  reg [ROWS-1:0] ram_row_hot;
   wire [NODES*WIDTH-1:0] ram_tree;
 
   genvar row;
   genvar column;
+  genvar slice;
   genvar node;
   generate
     if (ADDR_BITS > MACRO_ADDR_BITS) begin : g_split
@@ -182,14 +200,17 @@ module dem_ram_tp_macro #(
 
       wire ram_row_read;
       wire ram_row_write;
+      reg [SLICES-1:0] ram_row_hot;
 
       assign ram_row_read  = ram_rd_en && (ram_read_row == ROW_INDEX);
       assign ram_row_write = ram_write_pending && (ram_write_row == ROW_INDEX);
 
       // One-hot row select, cleared when the bypass supplies the word
-      always @(posedge clk) begin
-        if (ram_rd_en) begin
-          ram_row_hot[row] <= (ram_read_row == ROW_INDEX) && !ram_read_held;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_row_hot <= {SLICES{1'b0}};
+        end else if (ram_rd_en) begin
+          ram_row_hot <= {SLICES{(ram_read_row == ROW_INDEX) && !ram_read_held}};
         end
       end
 
@@ -256,13 +277,26 @@ module dem_ram_tp_macro #(
         end
       end
 
-      // Tree leaf
-      assign ram_tree[(LEAVES-1+row)*WIDTH+:WIDTH] =
-          ram_row_rdata[row*WIDTH+:WIDTH] & {WIDTH{ram_row_hot[row]}};
+      // Tree leaf, a slice at a time
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+        localparam integer SLICE_LOW = slice * SLICE_BITS;
+        localparam integer SLICE_USED = (WIDTH - SLICE_LOW < SLICE_BITS) ? WIDTH - SLICE_LOW :
+            SLICE_BITS;
+
+        assign ram_tree[(LEAVES-1+row)*WIDTH+SLICE_LOW+:SLICE_USED] =
+            ram_row_rdata[row*WIDTH+SLICE_LOW+:SLICE_USED] & {SLICE_USED{ram_row_hot[slice]}};
+      end
     end
 
     // Bypass leaf, then empty leaves
-    assign ram_tree[(LEAVES-1+ROWS)*WIDTH+:WIDTH] = ram_bypass_word & {WIDTH{ram_bypass_hot}};
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_bypass
+      localparam integer SLICE_LOW = slice * SLICE_BITS;
+      localparam integer SLICE_USED = (WIDTH - SLICE_LOW < SLICE_BITS) ? WIDTH - SLICE_LOW :
+          SLICE_BITS;
+
+      assign ram_tree[(LEAVES-1+ROWS)*WIDTH+SLICE_LOW+:SLICE_USED] =
+          ram_bypass_word[SLICE_LOW+:SLICE_USED] & {SLICE_USED{ram_bypass_hot[slice]}};
+    end
 
     for (node = LEAVES + ROWS; node < NODES; node = node + 1) begin : g_empty
       assign ram_tree[node*WIDTH+:WIDTH] = {WIDTH{1'b0}};

@@ -183,6 +183,7 @@ module dem_sfu_ctr (
       .WIDTH(WORD_BITS)
   ) u_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .ram_rd_en(ctr_ram_rd_en),
       .ram_rd_addr(ctr_ram_rd_addr),
       .ram_rd_data(ctr_word_q),

@@ -332,6 +332,7 @@ module dem_sfu_mtr (
       .WIDTH(SFU_ST_BITS)
   ) u_state_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .ram_rd_en(mtr_st_rd_en),
       .ram_rd_addr(mtr_index_r),
       .ram_rd_data(mtr_st_rdata),
