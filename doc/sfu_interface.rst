@@ -605,22 +605,30 @@ CPL_POP acts whatever its strobes.
      - DESC_CIR
      - RW
      - 0
-     - CIR for MTR_SET, rate units
+     - [31:0] CIR for MTR_SET, rate units
+       (every bit is held, so the argument checks see values out of
+       range)
    * - 0x11C
      - DESC_PIR
      - RW
      - 0
-     - PIR for MTR_SET, rate units
+     - [31:0] PIR for MTR_SET, rate units
+       (every bit is held, so the argument checks see values out of
+       range)
    * - 0x120
      - DESC_CBS
      - RW
      - 0
-     - CBS for MTR_SET, bytes
+     - [31:0] CBS for MTR_SET, bytes
+       (every bit is held, so the argument checks see values out of
+       range)
    * - 0x124
      - DESC_PBS
      - RW
      - 0
-     - PBS for MTR_SET, bytes
+     - [31:0] PBS for MTR_SET, bytes
+       (every bit is held, so the argument checks see values out of
+       range)
    * - 0x180
      - DOORBELL
      - WO
