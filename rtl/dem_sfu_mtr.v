@@ -2,9 +2,10 @@
 // three-color decision and debit. A slot reads both memories at _r and writes
 // its state back at _w, so at _r we find the youngest older slot on the same
 // meter still in flight and take its loop result from a six-deep history at
-// _l. Its distance is also the elapsed time, so the refill products are formed
-// over _m1 to _m3 outside the loop, together with every difference the loop
-// compares against, and _l is left with one add per candidate and a select.
+// _l. Its distance is also the elapsed time, so the refill products and every
+// difference the loop compares against are formed over _m1 to _m3, outside
+// the loop, and _l is left with the history mux, its adds and compares and
+// one select.
 module dem_sfu_mtr (
     clk,
     rst_n,
@@ -54,9 +55,19 @@ module dem_sfu_mtr (
   localparam integer LOOP_ENABLED_BIT = LOOP_TP_LSB + TOKEN_BITS;
   localparam integer LOOP_BITS = LOOP_ENABLED_BIT + 1;
 
-  // Differences carry a sign bit, and the loop sums one more
+  // Differences carry a sign bit
   localparam integer DIFF_BITS = TOKEN_BITS + 1;
-  localparam integer SUM_BITS = TOKEN_BITS + 2;
+
+  // A need is below 2^NEED_BITS tokens, so is a need less a refill
+  localparam integer NEED_BITS = SFU_LEN_BITS + SFU_FRAC_BITS;
+
+  // Elapsed time in two halves, the high one formed for both borrows
+  localparam integer TS_LOW_BITS = SFU_TS_BITS / 2;
+  localparam integer TS_HIGH_BITS = SFU_TS_BITS - TS_LOW_BITS;
+
+  // History select at _l: bit 0 picks the memory word, bit d the loop
+  // result of the slot d ahead
+  localparam integer SELECT_BITS = HISTORY + 1;
 
   // Select codes of the loop: refill or burst, with or without the debit
   localparam [1:0] PICK_REFILL = 2'b00;
@@ -144,6 +155,9 @@ module dem_sfu_mtr (
   wire [SFU_ST_BITS-1:0] mtr_st_rdata;
   wire [SFU_CFG_BITS-1:0] mtr_cfg_q;
   wire [SFU_TS_BITS-1:0] mtr_ts_q;
+  wire [TS_LOW_BITS:0] mtr_elapsed_low_q;
+  wire [TS_HIGH_BITS-1:0] mtr_elapsed_high_q;
+  wire [TS_HIGH_BITS-1:0] mtr_elapsed_high_less_q;
   wire [SFU_TS_BITS-1:0] mtr_elapsed_q;
   wire [LOOP_BITS-1:0] mtr_stored_q;
 
@@ -156,9 +170,7 @@ module dem_sfu_mtr (
   reg mtr_fill_m1;
   reg [SFU_CFG_BITS-1:0] mtr_cfg_m1;
   reg [HISTORY-1:0] mtr_select_m1;
-  reg [SFU_TS_BITS-1:0] mtr_elapsed_m1;
   reg [LOOP_BITS-1:0] mtr_stored_m1;
-  wire mtr_touch_m1;
 
   // _m2
   reg [SFU_MTR_OP_BITS-1:0] mtr_op_m2;
@@ -170,7 +182,6 @@ module dem_sfu_mtr (
   reg [SFU_CFG_BITS-1:0] mtr_cfg_m2;
   reg [HISTORY-1:0] mtr_select_m2;
   reg [LOOP_BITS-1:0] mtr_stored_m2;
-  wire mtr_touch_m2;
 
   // _m3
   reg [SFU_MTR_OP_BITS-1:0] mtr_op_m3;
@@ -183,9 +194,16 @@ module dem_sfu_mtr (
   reg [HISTORY-1:0] mtr_select_m3;
   reg [LOOP_BITS-1:0] mtr_stored_m3;
   wire mtr_touch_m3;
+  wire mtr_set_m3;
+  wire mtr_metered_m3;
+  wire mtr_aware_red_m3;
+  wire mtr_aware_yellow_m3;
+  wire [SELECT_BITS-1:0] mtr_select_all_m3;
   wire [TOKEN_BITS-1:0] mtr_need_m3;
   wire [TOKEN_BITS-1:0] mtr_cbs_m3;
   wire [TOKEN_BITS-1:0] mtr_pbs_m3;
+  wire mtr_burst_short_c_m3;
+  wire mtr_burst_short_p_m3;
   wire [TOKEN_BITS-1:0] mtr_gain_c_m3;
   wire [TOKEN_BITS-1:0] mtr_gain_p_m3;
   wire [DIFF_BITS-1:0] mtr_gain_less_need_c_m3;
@@ -196,12 +214,18 @@ module dem_sfu_mtr (
   // _l
   reg [SFU_MTR_OP_BITS-1:0] mtr_op_l;
   reg [SFU_MTR_INDEX_BITS-1:0] mtr_index_l;
-  reg [SFU_COLOR_BITS-1:0] mtr_color_l;
   reg [SFU_TS_BITS-1:0] mtr_now_l;
-  reg mtr_fill_l;
   reg [SFU_CFG_BITS-1:0] mtr_cfg_l;
-  reg [HISTORY-1:0] mtr_select_l;
+  reg [SELECT_BITS-1:0] mtr_select_c_l;
+  reg [SELECT_BITS-1:0] mtr_select_p_l;
   reg [LOOP_BITS-1:0] mtr_stored_l;
+  reg mtr_metered_l;
+  reg mtr_set_fill_l;
+  reg mtr_set_enable_l;
+  reg mtr_aware_red_l;
+  reg mtr_aware_yellow_l;
+  reg mtr_debit_p_ok_l;
+  reg mtr_debit_c_ok_l;
   reg [TOKEN_BITS-1:0] mtr_gain_c_l;
   reg [TOKEN_BITS-1:0] mtr_gain_p_l;
   reg [DIFF_BITS-1:0] mtr_gain_less_need_c_l;
@@ -212,34 +236,31 @@ module dem_sfu_mtr (
   reg [TOKEN_BITS-1:0] mtr_burst_less_need_p_l;
   reg mtr_burst_short_c_l;
   reg mtr_burst_short_p_l;
-  reg [LOOP_BITS-1:0] mtr_state_l;
+  reg [TOKEN_BITS-1:0] mtr_tc_l;
+  reg [TOKEN_BITS-1:0] mtr_tp_l;
+  reg mtr_enabled_l;
   wire mtr_touch_l;
-  wire mtr_packet_l;
   wire mtr_set_l;
   wire mtr_enable_l;
-  wire mtr_aware_l;
   wire [TOKEN_BITS-1:0] mtr_cbs_l;
   wire [TOKEN_BITS-1:0] mtr_pbs_l;
-  wire [TOKEN_BITS-1:0] mtr_tc_l;
-  wire [TOKEN_BITS-1:0] mtr_tp_l;
-  wire mtr_enabled_l;
+  wire [TOKEN_BITS-1:0] mtr_deficit_c_l;
+  wire [TOKEN_BITS-1:0] mtr_deficit_p_l;
+  wire [TOKEN_BITS-1:0] mtr_room_c_l;
+  wire [TOKEN_BITS-1:0] mtr_room_p_l;
   wire [TOKEN_BITS-1:0] mtr_refill_c_l;
   wire [TOKEN_BITS-1:0] mtr_refill_p_l;
-  // only the signs of these sums, and the low bits of the debited ones, are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SUM_BITS-1:0] mtr_left_c_l;
-  wire [SUM_BITS-1:0] mtr_left_p_l;
-  wire [SUM_BITS-1:0] mtr_over_c_l;
-  wire [SUM_BITS-1:0] mtr_over_p_l;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TOKEN_BITS-1:0] mtr_left_c_l;
+  wire [TOKEN_BITS-1:0] mtr_left_p_l;
   wire mtr_capped_c_l;
   wire mtr_capped_p_l;
   wire mtr_short_c_l;
   wire mtr_short_p_l;
-  wire mtr_metered_l;
   wire mtr_red_l;
   wire mtr_yellow_l;
   wire mtr_fill_all_l;
+  wire mtr_debit_c_l;
+  wire mtr_debit_p_l;
   wire [1:0] mtr_pick_c_l;
   wire [1:0] mtr_pick_p_l;
   reg [TOKEN_BITS-1:0] mtr_tc_next_l;
@@ -262,13 +283,11 @@ module dem_sfu_mtr (
   // Slot kinds by stage
   assign mtr_touch_r = (mtr_op_r != SFU_MTR_OP_NONE);
   assign mtr_touch_q = (mtr_op_q != SFU_MTR_OP_NONE);
-  assign mtr_touch_m1 = (mtr_op_m1 != SFU_MTR_OP_NONE);
-  assign mtr_touch_m2 = (mtr_op_m2 != SFU_MTR_OP_NONE);
   assign mtr_touch_m3 = (mtr_op_m3 != SFU_MTR_OP_NONE);
   assign mtr_touch_l = (mtr_op_l != SFU_MTR_OP_NONE);
   assign mtr_touch_w = (mtr_op_w != SFU_MTR_OP_NONE);
   assign mtr_set_r = (mtr_op_r == SFU_MTR_OP_SET);
-  assign mtr_packet_l = (mtr_op_l == SFU_MTR_OP_PACKET);
+  assign mtr_set_m3 = (mtr_op_m3 == SFU_MTR_OP_SET);
   assign mtr_set_l = (mtr_op_l == SFU_MTR_OP_SET);
 
   // Accept to _r
@@ -290,12 +309,14 @@ module dem_sfu_mtr (
   end
 
   // Older slots on the same meter, distances 1 to 6
+  // The memory returns the old word on a read of the word being written, so
+  // the slot at _w counts too.
   assign mtr_hits_r = {
     mtr_touch_w && (mtr_index_w == mtr_index_r),
     mtr_touch_l && (mtr_index_l == mtr_index_r),
     mtr_touch_m3 && (mtr_index_m3 == mtr_index_r),
-    mtr_touch_m2 && (mtr_index_m2 == mtr_index_r),
-    mtr_touch_m1 && (mtr_index_m1 == mtr_index_r),
+    (mtr_op_m2 != SFU_MTR_OP_NONE) && (mtr_index_m2 == mtr_index_r),
+    (mtr_op_m1 != SFU_MTR_OP_NONE) && (mtr_index_m1 == mtr_index_r),
     mtr_touch_q && (mtr_index_q == mtr_index_r)
   };
   assign mtr_select_next_r = {HISTORY{mtr_touch_r}} & youngest(mtr_hits_r);
@@ -363,13 +384,26 @@ module dem_sfu_mtr (
     mtr_new_cfg_q <= mtr_new_cfg_r;
   end
 
-  // Configuration and elapsed time
-  // Every slot on a meter sets its timestamp to its own now, so an older slot
-  // still in flight at distance d means exactly d cycles have elapsed.
+  // Configuration
   assign mtr_cfg_q = (mtr_op_q == SFU_MTR_OP_SET) ? mtr_new_cfg_q : mtr_cfg_rdata;
+
+  // Elapsed time
+  // Every slot on a meter sets its timestamp to its own now, so an older slot
+  // still in flight at distance d means exactly d cycles have elapsed. Else we
+  // subtract the stored timestamp in halves, with the high half formed for
+  // both borrows of the low one, so the read data meets half a carry chain.
   assign mtr_ts_q = mtr_st_rdata[SFU_ST_TS_LSB+:SFU_TS_BITS];
+  assign mtr_elapsed_low_q = {1'b1, mtr_now_q[TS_LOW_BITS-1:0]} - {1'b0, mtr_ts_q[TS_LOW_BITS-1:0]};
+  assign mtr_elapsed_high_q = mtr_now_q[SFU_TS_BITS-1:TS_LOW_BITS] -
+      mtr_ts_q[SFU_TS_BITS-1:TS_LOW_BITS];
+  assign mtr_elapsed_high_less_q = mtr_now_q[SFU_TS_BITS-1:TS_LOW_BITS] +
+      ~mtr_ts_q[SFU_TS_BITS-1:TS_LOW_BITS];
   assign mtr_elapsed_q = (mtr_distance_q != {SFU_FWD_BITS{1'b0}}) ?
-      {{(SFU_TS_BITS - SFU_FWD_BITS) {1'b0}}, mtr_distance_q} : (mtr_now_q - mtr_ts_q);
+      {{(SFU_TS_BITS - SFU_FWD_BITS) {1'b0}}, mtr_distance_q} : {
+    mtr_elapsed_low_q[TS_LOW_BITS] ? mtr_elapsed_high_q : mtr_elapsed_high_less_q,
+    mtr_elapsed_low_q[TS_LOW_BITS-1:0]
+  };
+
   assign mtr_stored_q[LOOP_TC_LSB+:TOKEN_BITS] = mtr_st_rdata[SFU_ST_TC_LSB+:TOKEN_BITS];
   assign mtr_stored_q[LOOP_TP_LSB+:TOKEN_BITS] = mtr_st_rdata[SFU_ST_TP_LSB+:TOKEN_BITS];
   assign mtr_stored_q[LOOP_ENABLED_BIT] = mtr_st_rdata[SFU_ST_ENABLED_BIT];
@@ -392,22 +426,22 @@ module dem_sfu_mtr (
     mtr_now_m1 <= mtr_now_q;
     mtr_fill_m1 <= mtr_fill_q;
     mtr_cfg_m1 <= mtr_cfg_q;
-    mtr_elapsed_m1 <= mtr_elapsed_q;
     mtr_stored_m1 <= mtr_stored_q;
   end
 
   // Refills and their differences, _m1 to _m3
   // With A the refill, N the length and B the burst in tokens, the loop needs
-  // T + A, T + (A - N) and T + (A - B). min(T + A, B) < N exactly when
-  // T + A < N or B < N, so the compare with N does not wait for the clamp.
+  // T + A and T + (A - N), and compares T with N - A and B - A. min(T + A, B)
+  // < N exactly when T + A < N or B < N, so the compare with N does not wait
+  // for the clamp.
   assign mtr_need_m3 = length_tokens(mtr_length_m3);
   assign mtr_cbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_CBS_LSB+:SFU_BURST_BITS]);
   assign mtr_pbs_m3  = burst_tokens(mtr_cfg_m3[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]);
 
   dem_sfu_mtr_mul u_mul_c (
       .clk(clk),
-      .mul_rate_m1(mtr_cfg_m1[SFU_CFG_CIR_LSB+:SFU_RATE_BITS]),
-      .mul_elapsed_m1(mtr_elapsed_m1),
+      .mul_rate_q(mtr_cfg_q[SFU_CFG_CIR_LSB+:SFU_RATE_BITS]),
+      .mul_elapsed_q(mtr_elapsed_q),
       .mul_need_m3(mtr_need_m3),
       .mul_burst_m3(mtr_cbs_m3),
       .mul_gain_m3(mtr_gain_c_m3),
@@ -417,8 +451,8 @@ module dem_sfu_mtr (
 
   dem_sfu_mtr_mul u_mul_p (
       .clk(clk),
-      .mul_rate_m1(mtr_cfg_m1[SFU_CFG_PIR_LSB+:SFU_RATE_BITS]),
-      .mul_elapsed_m1(mtr_elapsed_m1),
+      .mul_rate_q(mtr_cfg_q[SFU_CFG_PIR_LSB+:SFU_RATE_BITS]),
+      .mul_elapsed_q(mtr_elapsed_q),
       .mul_need_m3(mtr_need_m3),
       .mul_burst_m3(mtr_pbs_m3),
       .mul_gain_m3(mtr_gain_p_m3),
@@ -458,24 +492,46 @@ module dem_sfu_mtr (
     mtr_stored_m3 <= mtr_stored_m2;
   end
 
+  // Loop decode at _m3
+  // The history select goes to _l one-hot with a bit for the memory word, in
+  // one copy for each bucket. Everything of the color and the debit that does
+  // not hang on the tokens is decided here.
+  assign mtr_select_all_m3 = {mtr_select_m3, mtr_touch_m3 && (mtr_select_m3 == {HISTORY{1'b0}})};
+  assign mtr_metered_m3 = (mtr_op_m3 == SFU_MTR_OP_PACKET) && mtr_cfg_m3[SFU_CFG_ENABLE_BIT];
+  assign mtr_aware_red_m3 = mtr_cfg_m3[SFU_CFG_AWARE_BIT] && (mtr_color_m3 >= SFU_RED);
+  assign mtr_aware_yellow_m3 = mtr_cfg_m3[SFU_CFG_AWARE_BIT] && (mtr_color_m3 == SFU_YELLOW);
+  assign mtr_burst_short_c_m3 = (mtr_cbs_m3 < mtr_need_m3);
+  assign mtr_burst_short_p_m3 = (mtr_pbs_m3 < mtr_need_m3);
+
   // _m3 to _l
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mtr_op_l <= SFU_MTR_OP_NONE;
-      mtr_select_l <= {HISTORY{1'b0}};
+      mtr_select_c_l <= {SELECT_BITS{1'b0}};
+      mtr_select_p_l <= {SELECT_BITS{1'b0}};
+      mtr_metered_l <= 1'b0;
+      mtr_set_fill_l <= 1'b0;
+      mtr_set_enable_l <= 1'b0;
     end else begin
       mtr_op_l <= mtr_op_m3;
-      mtr_select_l <= mtr_select_m3;
+      mtr_select_c_l <= mtr_select_all_m3;
+      mtr_select_p_l <= mtr_select_all_m3;
+      mtr_metered_l <= mtr_metered_m3;
+      mtr_set_fill_l <= mtr_set_m3 && mtr_fill_m3;
+      mtr_set_enable_l <= mtr_set_m3 && mtr_cfg_m3[SFU_CFG_ENABLE_BIT];
     end
   end
 
   always @(posedge clk) begin
     mtr_index_l <= mtr_index_m3;
-    mtr_color_l <= mtr_color_m3;
     mtr_now_l <= mtr_now_m3;
-    mtr_fill_l <= mtr_fill_m3;
     mtr_cfg_l <= mtr_cfg_m3;
     mtr_stored_l <= mtr_stored_m3;
+    mtr_aware_red_l <= mtr_aware_red_m3;
+    mtr_aware_yellow_l <= mtr_aware_yellow_m3;
+    mtr_debit_p_ok_l <= mtr_metered_m3 && !mtr_aware_red_m3 && !mtr_burst_short_p_m3;
+    mtr_debit_c_ok_l <= mtr_metered_m3 && !mtr_aware_red_m3 && !mtr_burst_short_p_m3 &&
+        !mtr_aware_yellow_m3 && !mtr_burst_short_c_m3;
     mtr_gain_c_l <= mtr_gain_c_m3;
     mtr_gain_p_l <= mtr_gain_p_m3;
     mtr_gain_less_need_c_l <= mtr_gain_less_need_c_m3;
@@ -484,63 +540,71 @@ module dem_sfu_mtr (
     mtr_gain_less_burst_p_l <= mtr_gain_less_burst_p_m3;
     mtr_burst_less_need_c_l <= mtr_cbs_m3 - mtr_need_m3;
     mtr_burst_less_need_p_l <= mtr_pbs_m3 - mtr_need_m3;
-    mtr_burst_short_c_l <= (mtr_cbs_m3 < mtr_need_m3);
-    mtr_burst_short_p_l <= (mtr_pbs_m3 < mtr_need_m3);
+    mtr_burst_short_c_l <= mtr_burst_short_c_m3;
+    mtr_burst_short_p_l <= mtr_burst_short_p_m3;
   end
 
   // State select: the history entry of the youngest older slot, or memory
   always @(*) begin
-    mtr_state_l = {LOOP_BITS{~|mtr_select_l}} & mtr_stored_l;
-    for (entry = 0; entry < HISTORY; entry = entry + 1) begin
-      mtr_state_l = mtr_state_l |
-          ({LOOP_BITS{mtr_select_l[entry]}} & mtr_history[entry*LOOP_BITS+:LOOP_BITS]);
+    mtr_tc_l = {TOKEN_BITS{mtr_select_c_l[0]}} & mtr_stored_l[LOOP_TC_LSB+:TOKEN_BITS];
+    mtr_tp_l = {TOKEN_BITS{mtr_select_p_l[0]}} & mtr_stored_l[LOOP_TP_LSB+:TOKEN_BITS];
+    mtr_enabled_l = mtr_select_c_l[0] && mtr_stored_l[LOOP_ENABLED_BIT];
+    for (entry = 1; entry <= HISTORY; entry = entry + 1) begin
+      mtr_tc_l = mtr_tc_l | ({TOKEN_BITS{mtr_select_c_l[entry]}} &
+          mtr_history[(entry-1)*LOOP_BITS+LOOP_TC_LSB+:TOKEN_BITS]);
+      mtr_tp_l = mtr_tp_l | ({TOKEN_BITS{mtr_select_p_l[entry]}} &
+          mtr_history[(entry-1)*LOOP_BITS+LOOP_TP_LSB+:TOKEN_BITS]);
+      mtr_enabled_l = mtr_enabled_l ||
+          (mtr_select_c_l[entry] && mtr_history[(entry-1)*LOOP_BITS+LOOP_ENABLED_BIT]);
     end
   end
 
-  assign mtr_tc_l = mtr_state_l[LOOP_TC_LSB+:TOKEN_BITS];
-  assign mtr_tp_l = mtr_state_l[LOOP_TP_LSB+:TOKEN_BITS];
-  assign mtr_enabled_l = mtr_state_l[LOOP_ENABLED_BIT];
   assign mtr_cbs_l = burst_tokens(mtr_cfg_l[SFU_CFG_CBS_LSB+:SFU_BURST_BITS]);
   assign mtr_pbs_l = burst_tokens(mtr_cfg_l[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]);
   assign mtr_enable_l = mtr_cfg_l[SFU_CFG_ENABLE_BIT];
-  assign mtr_aware_l = mtr_cfg_l[SFU_CFG_AWARE_BIT];
 
   // Loop adds
   assign mtr_refill_c_l = mtr_tc_l + mtr_gain_c_l;
   assign mtr_refill_p_l = mtr_tp_l + mtr_gain_p_l;
-  assign mtr_left_c_l = {2'b00, mtr_tc_l} +
-      {mtr_gain_less_need_c_l[DIFF_BITS-1], mtr_gain_less_need_c_l};
-  assign mtr_left_p_l = {2'b00, mtr_tp_l} +
-      {mtr_gain_less_need_p_l[DIFF_BITS-1], mtr_gain_less_need_p_l};
-  assign mtr_over_c_l = {2'b00, mtr_tc_l} +
-      {mtr_gain_less_burst_c_l[DIFF_BITS-1], mtr_gain_less_burst_c_l};
-  assign mtr_over_p_l = {2'b00, mtr_tp_l} +
-      {mtr_gain_less_burst_p_l[DIFF_BITS-1], mtr_gain_less_burst_p_l};
+  assign mtr_left_c_l = mtr_tc_l + mtr_gain_less_need_c_l[TOKEN_BITS-1:0];
+  assign mtr_left_p_l = mtr_tp_l + mtr_gain_less_need_p_l[TOKEN_BITS-1:0];
 
-  // Bucket reaches its burst, or falls short of the length
-  assign mtr_capped_c_l = !mtr_over_c_l[SUM_BITS-1];
-  assign mtr_capped_p_l = !mtr_over_p_l[SUM_BITS-1];
-  assign mtr_short_c_l = mtr_left_c_l[SUM_BITS-1] || mtr_burst_short_c_l;
-  assign mtr_short_p_l = mtr_left_p_l[SUM_BITS-1] || mtr_burst_short_p_l;
+  // Loop compares
+  // With D a negative difference, T + D < 0 exactly when T <= ~D, so each
+  // decision is a compare with no sum. N - A is below the need, and B - A
+  // below the burst, so ~D has zeros above them.
+  assign mtr_deficit_c_l = {
+    {(TOKEN_BITS - NEED_BITS) {1'b0}}, ~mtr_gain_less_need_c_l[NEED_BITS-1:0]
+  };
+  assign mtr_deficit_p_l = {
+    {(TOKEN_BITS - NEED_BITS) {1'b0}}, ~mtr_gain_less_need_p_l[NEED_BITS-1:0]
+  };
+  assign mtr_room_c_l = ~mtr_gain_less_burst_c_l[TOKEN_BITS-1:0];
+  assign mtr_room_p_l = ~mtr_gain_less_burst_p_l[TOKEN_BITS-1:0];
+
+  // Bucket reaches its burst, or the tokens fall short of the length
+  assign mtr_capped_c_l = !mtr_gain_less_burst_c_l[DIFF_BITS-1] || (mtr_tc_l > mtr_room_c_l);
+  assign mtr_capped_p_l = !mtr_gain_less_burst_p_l[DIFF_BITS-1] || (mtr_tp_l > mtr_room_p_l);
+  assign mtr_short_c_l = mtr_gain_less_need_c_l[DIFF_BITS-1] && (mtr_tc_l <= mtr_deficit_c_l);
+  assign mtr_short_p_l = mtr_gain_less_need_p_l[DIFF_BITS-1] && (mtr_tp_l <= mtr_deficit_p_l);
 
   // Color and debit
-  assign mtr_metered_l = mtr_packet_l && mtr_enable_l;
-  assign mtr_red_l = mtr_short_p_l || (mtr_aware_l && (mtr_color_l >= SFU_RED));
-  assign mtr_yellow_l = !mtr_red_l && (mtr_short_c_l || (mtr_aware_l && (mtr_color_l == SFU_YELLOW)));
+  assign mtr_red_l = mtr_aware_red_l || mtr_burst_short_p_l || mtr_short_p_l;
+  assign mtr_yellow_l = !mtr_red_l && (mtr_aware_yellow_l || mtr_burst_short_c_l || mtr_short_c_l);
   assign mtr_color_next_l = mtr_red_l ? SFU_RED : mtr_yellow_l ? SFU_YELLOW : SFU_GREEN;
+  assign mtr_debit_c_l = mtr_debit_c_ok_l && !mtr_short_c_l && !mtr_short_p_l;
+  assign mtr_debit_p_l = mtr_debit_p_ok_l && !mtr_short_p_l;
 
   // SET with fill, or enabling a disabled meter, starts with full buckets
-  assign mtr_fill_all_l = mtr_set_l && (mtr_fill_l || (mtr_enable_l && !mtr_enabled_l));
+  assign mtr_fill_all_l = mtr_set_fill_l || (mtr_set_enable_l && !mtr_enabled_l);
 
-  assign mtr_pick_c_l = {
-    mtr_fill_all_l || mtr_capped_c_l, mtr_metered_l && !mtr_red_l && !mtr_yellow_l
-  };
-  assign mtr_pick_p_l = {mtr_fill_all_l || mtr_capped_p_l, mtr_metered_l && !mtr_red_l};
+  assign mtr_pick_c_l = {mtr_fill_all_l || mtr_capped_c_l, mtr_debit_c_l};
+  assign mtr_pick_p_l = {mtr_fill_all_l || mtr_capped_p_l, mtr_debit_p_l};
 
   always @(*) begin
     case (mtr_pick_c_l)
       PICK_REFILL: mtr_tc_next_l = mtr_refill_c_l;
-      PICK_REFILL_DEBIT: mtr_tc_next_l = mtr_left_c_l[TOKEN_BITS-1:0];
+      PICK_REFILL_DEBIT: mtr_tc_next_l = mtr_left_c_l;
       PICK_BURST: mtr_tc_next_l = mtr_cbs_l;
       PICK_BURST_DEBIT: mtr_tc_next_l = mtr_burst_less_need_c_l;
     endcase
@@ -549,7 +613,7 @@ module dem_sfu_mtr (
   always @(*) begin
     case (mtr_pick_p_l)
       PICK_REFILL: mtr_tp_next_l = mtr_refill_p_l;
-      PICK_REFILL_DEBIT: mtr_tp_next_l = mtr_left_p_l[TOKEN_BITS-1:0];
+      PICK_REFILL_DEBIT: mtr_tp_next_l = mtr_left_p_l;
       PICK_BURST: mtr_tp_next_l = mtr_pbs_l;
       PICK_BURST_DEBIT: mtr_tp_next_l = mtr_burst_less_need_p_l;
     endcase

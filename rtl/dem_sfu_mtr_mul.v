@@ -1,13 +1,12 @@
 // Refill of one bucket: rate times elapsed cycles in token units, and its
-// differences with the packet's need and the burst, as if clamped. _m1 forms the chunk
-// products of 8 by 8 bits, and _m2 folds them through carry-save rows into a
-// sum and a carry word and decides the clamp from their top bits. _m3 adds the
-// pair three ways at once (alone, less the need, less the burst), and the
-// clamp picks.
+// differences with the packet's need and the burst, as if clamped. The
+// operands are registered at _m1 in one copy per chunk product, _m1 forms the
+// chunk products of 8 by 8 bits, _m2 adds them up, and _m3 decides the clamp
+// and forms the two differences, so each stage holds one add at most.
 module dem_sfu_mtr_mul (
     clk,
-    mul_rate_m1,
-    mul_elapsed_m1,
+    mul_rate_q,
+    mul_elapsed_q,
     mul_need_m3,
     mul_burst_m3,
     mul_gain_m3,
@@ -17,8 +16,8 @@ module dem_sfu_mtr_mul (
   `include "dem_sfu_defs.vh"
 
   input wire clk;
-  input wire [SFU_RATE_BITS-1:0] mul_rate_m1;
-  input wire [SFU_TS_BITS-1:0] mul_elapsed_m1;
+  input wire [SFU_RATE_BITS-1:0] mul_rate_q;
+  input wire [SFU_TS_BITS-1:0] mul_elapsed_q;
   input wire [SFU_TOKEN_BITS-1:0] mul_need_m3;
   input wire [SFU_TOKEN_BITS-1:0] mul_burst_m3;
   output wire [SFU_TOKEN_BITS-1:0] mul_gain_m3;
@@ -39,22 +38,18 @@ module dem_sfu_mtr_mul (
   // The product, and at least a token count
   localparam integer SUM_BITS = (SFU_PRODUCT_BITS > TOKEN_BITS) ? SFU_PRODUCT_BITS : TOKEN_BITS;
 
-  wire [RATE_PAD_BITS-1:0] mul_rate_wide_m1;
-  wire [TIME_PAD_BITS-1:0] mul_time_wide_m1;
+  reg [TIME_CHUNKS*SFU_RATE_BITS-1:0] mul_rate_m1;
+  reg [RATE_CHUNKS*SFU_TS_BITS-1:0] mul_time_m1;
+  reg [RATE_PAD_BITS-1:0] mul_rate_wide_m1;
+  reg [TIME_PAD_BITS-1:0] mul_time_wide_m1;
 
+  reg [PARTS*PART_BITS-1:0] mul_parts_m1;
   reg [PARTS*PART_BITS-1:0] mul_parts_m2;
-  reg [SUM_BITS-1:0] mul_term_m2;
-  reg [SUM_BITS-1:0] mul_save_m2;
-  reg [SUM_BITS-1:0] mul_carry_m2;
-  reg [SUM_BITS-1:0] mul_save_next_m2;
-  reg [SUM_BITS-1:0] mul_carry_next_m2;
+  reg [SUM_BITS-1:0] mul_sum_m2;
 
-  wire mul_large_m2;
-
-  reg [TOKEN_BITS-1:0] mul_save_m3;
-  reg [TOKEN_BITS-1:0] mul_carry_m3;
-  reg mul_large_m3;
-  wire [TOKEN_BITS-1:0] mul_product_m3;
+  reg [TOKEN_BITS-1:0] mul_product_m3;
+  reg [SUM_BITS-TOKEN_BITS:0] mul_high_m3;
+  wire mul_large_m3;
   wire [DIFF_BITS-1:0] mul_product_less_need_m3;
   wire [DIFF_BITS-1:0] mul_product_less_burst_m3;
 
@@ -96,81 +91,60 @@ module dem_sfu_mtr_mul (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // first + second - third through one row of full adders and one add. The
-  // third word enters complemented, and the carry word's empty low bit takes
-  // the 1 of the two's complement.
-  function [DIFF_BITS-1:0] add_less;
-    input [DIFF_BITS-1:0] first;
-    input [DIFF_BITS-1:0] second;
-    input [DIFF_BITS-1:0] third;
-    reg [DIFF_BITS-1:0] negated;
-    reg [DIFF_BITS-1:0] save;
-    reg [DIFF_BITS-1:0] carry;
-    begin
-      negated = ~third;
-      save = first ^ second ^ negated;
-      carry = ((first & second) | (first & negated) | (second & negated)) << 1;
-      carry[0] = 1'b1;
-      add_less = save + carry;
+  // Operand copies
+  // The rate is held once for each time chunk and the elapsed time once for
+  // each rate chunk, so that every operand flop drives one chunk product.
+  always @(posedge clk) begin
+    for (time_chunk = 0; time_chunk < TIME_CHUNKS; time_chunk = time_chunk + 1) begin
+      mul_rate_m1[time_chunk*SFU_RATE_BITS+:SFU_RATE_BITS] <= mul_rate_q;
     end
-  endfunction
-
-  assign mul_rate_wide_m1 = pad_rate(mul_rate_m1);
-  assign mul_time_wide_m1 = pad_time(mul_elapsed_m1);
+    for (rate_chunk = 0; rate_chunk < RATE_CHUNKS; rate_chunk = rate_chunk + 1) begin
+      mul_time_m1[rate_chunk*SFU_TS_BITS+:SFU_TS_BITS] <= mul_elapsed_q;
+    end
+  end
 
   // Chunk products
-  always @(posedge clk) begin
+  always @(*) begin
     for (rate_chunk = 0; rate_chunk < RATE_CHUNKS; rate_chunk = rate_chunk + 1) begin
       for (time_chunk = 0; time_chunk < TIME_CHUNKS; time_chunk = time_chunk + 1) begin
-        mul_parts_m2[(rate_chunk*TIME_CHUNKS+time_chunk)*PART_BITS+:PART_BITS] <=
+        mul_rate_wide_m1 = pad_rate(mul_rate_m1[time_chunk*SFU_RATE_BITS+:SFU_RATE_BITS]);
+        mul_time_wide_m1 = pad_time(mul_time_m1[rate_chunk*SFU_TS_BITS+:SFU_TS_BITS]);
+        mul_parts_m1[(rate_chunk*TIME_CHUNKS+time_chunk)*PART_BITS+:PART_BITS] =
             mul_rate_wide_m1[rate_chunk*RATE_CHUNK_BITS+:RATE_CHUNK_BITS] *
             mul_time_wide_m1[time_chunk*TIME_CHUNK_BITS+:TIME_CHUNK_BITS];
       end
     end
   end
 
-  // Carry-save rows
+  always @(posedge clk) begin
+    mul_parts_m2 <= mul_parts_m1;
+  end
+
+  // Sum of the chunk products
   always @(*) begin
-    mul_save_m2  = {SUM_BITS{1'b0}};
-    mul_carry_m2 = {SUM_BITS{1'b0}};
-    for (rate_chunk = 0; rate_chunk < RATE_CHUNKS; rate_chunk = rate_chunk + 1) begin
-      for (time_chunk = 0; time_chunk < TIME_CHUNKS; time_chunk = time_chunk + 1) begin
-        part = rate_chunk * TIME_CHUNKS + time_chunk;
-        mul_term_m2 = place_part(
-          mul_parts_m2[part*PART_BITS+:PART_BITS],
-          rate_chunk * RATE_CHUNK_BITS + time_chunk * TIME_CHUNK_BITS
-        );
-        mul_save_next_m2 = mul_save_m2 ^ mul_carry_m2 ^ mul_term_m2;
-        mul_carry_next_m2 = ((mul_save_m2 & mul_carry_m2) | (mul_save_m2 & mul_term_m2) |
-                             (mul_carry_m2 & mul_term_m2)) << 1;
-        mul_save_m2 = mul_save_next_m2;
-        mul_carry_m2 = mul_carry_next_m2;
-      end
+    mul_sum_m2 = {SUM_BITS{1'b0}};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      mul_sum_m2 = mul_sum_m2 + place_part(
+        mul_parts_m2[part*PART_BITS+:PART_BITS],
+        (part / TIME_CHUNKS) * RATE_CHUNK_BITS + (part % TIME_CHUNKS) * TIME_CHUNK_BITS
+      );
     end
   end
 
-  // Clamp
-  // The largest burst is half the token range. Once the sum or the carry word
-  // reaches it, so does the product, which then fills any bucket, and we take
-  // the largest token count instead. Otherwise both words are below half the
-  // range and the product fits a token count, so only their low bits go on.
-  assign mul_large_m2 = (|mul_save_m2[SUM_BITS-1:TOKEN_BITS-1]) ||
-      (|mul_carry_m2[SUM_BITS-1:TOKEN_BITS-1]);
-
   always @(posedge clk) begin
-    mul_save_m3  <= mul_save_m2[TOKEN_BITS-1:0];
-    mul_carry_m3 <= mul_carry_m2[TOKEN_BITS-1:0];
-    mul_large_m3 <= mul_large_m2;
+    mul_product_m3 <= mul_sum_m2[TOKEN_BITS-1:0];
+    mul_high_m3 <= mul_sum_m2[SUM_BITS-1:TOKEN_BITS-1];
   end
 
-  // Three adds of the pair
-  assign mul_product_m3 = mul_save_m3 + mul_carry_m3;
-  assign mul_product_less_need_m3 = add_less(
-      {1'b0, mul_save_m3}, {1'b0, mul_carry_m3}, {1'b0, mul_need_m3}
-  );
-  assign mul_product_less_burst_m3 = add_less(
-      {1'b0, mul_save_m3}, {1'b0, mul_carry_m3}, {1'b0, mul_burst_m3}
-  );
+  // Clamp
+  // The largest burst is half the token range. A product that reaches it
+  // fills any bucket, and we take the largest token count instead. Any other
+  // product fits a token count, so only its low bits go on.
+  assign mul_large_m3 = |mul_high_m3;
+
+  // Differences with the need and the burst
+  assign mul_product_less_need_m3 = {1'b0, mul_product_m3} - {1'b0, mul_need_m3};
+  assign mul_product_less_burst_m3 = {1'b0, mul_product_m3} - {1'b0, mul_burst_m3};
 
   // The clamped refill less the need or the burst is just their complement.
   // The refill itself needs no clamp, since with these differences the loop
