@@ -32,14 +32,20 @@ SYN_UNITS_host = $(SYN_UNITS)
 SYN_SFU_MACROS := $(SYN_MACROS) fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 SYN_SFU_UNITS := dem_sfu_ctr dem_sfu_mtr dem_sfu_cmd
 
+# The stateful stage is built for 2,020 ps, 200 ps inside the SDC's clock, so
+# that the tool keeps that margin rather than trade it for area, and keeps the
+# register copies of its RTL. Its reports time against the SDC's 2,220 ps.
+SYN_SFU_PERIOD ?= 2020
+SYN_SFU_OPTIONS = $(if $(SYN_SFU_PERIOD),period $(SYN_SFU_PERIOD)) registers keep
+
 # One run, then the report check, which fails on a missing report or section
-# $(call synth_run,NAME,TOP,LIST,UNITS,MACROS)
+# $(call synth_run,NAME,TOP,LIST,UNITS,MACROS[,SCRIPT OPTIONS])
 synth_run = test -n "$(FLOW_HOME)" || { echo "FAIL synthesis: FLOW_HOME is not set"; exit 1; }; \
   mkdir -p $(SYN_DIR)/$(1) && \
   echo "synthesis of $(2), $(1) build, log in $(SYN_DIR)/$(1)/synth.log" && \
   start=$$(date +%s) && \
   { $(SYNTH) tools/synth.tcl top $(2) list $(3) sdc $(SYN_SDC) out $(SYN_DIR)/$(1) \
-  threads $(SYN_THREADS) reset rst_n \
+  threads $(SYN_THREADS) reset rst_n $(6) \
   $(addprefix keep ,$(4)) \
   $(addprefix lib ,$(SYN_STD_LIBS) $(foreach macro,$(5),$(SYN_LIB_DIR)/$(macro).lib)) \
   $(foreach pattern,$(SYN_DONT_USE),dont_use '$(pattern)') \
@@ -56,4 +62,4 @@ $(addprefix synth-,$(BUILDS)): synth-%:
 	@$(call synth_run,$*,$(TOP),rtl/$*.f,$(SYN_UNITS_$*),$(SYN_MACROS))
 
 synth-sfu:
-	@$(call synth_run,sfu,$(SFU_TOP),$(SFU_LIST),$(SYN_SFU_UNITS),$(SYN_SFU_MACROS))
+	@$(call synth_run,sfu,$(SFU_TOP),$(SFU_LIST),$(SYN_SFU_UNITS),$(SYN_SFU_MACROS),$(SYN_SFU_OPTIONS))

@@ -1,12 +1,14 @@
 # gatesyn script: one build at full size, with its netlist, timing and area reports
 #
 #   gatesyn tools/synth.tcl top T list F.f sdc F out DIR [threads N] [reset PORT]
-#           [stages DIR] [source F].. [define NAME].. [keep MODULE].. [lib F].. [dont_use PATTERN]..
+#           [stages DIR] [period PS] [registers free|keep] [source F].. [define NAME]..
+#           [keep MODULE].. [lib F].. [dont_use PATTERN]..
 
-set settings [dict create threads 8 reset rst_n source {} define {} keep {} lib {} dont_use {}]
+set settings [dict create threads 8 reset rst_n registers free source {} define {} keep {} lib {} \
+  dont_use {}]
 foreach {name value} $argv {
   switch -- $name {
-    top - list - sdc - out - threads - reset - stages {
+    top - list - sdc - out - threads - reset - stages - period - registers {
       dict set settings $name $value
     }
     source - define - keep - lib - dont_use {
@@ -70,19 +72,50 @@ foreach folder $includes {
 foreach name [dict get $settings define] {
   lappend rtl_options -define $name
 }
+# With registers keep, registers that equal others stay, so that copies
+# written in the RTL to share out a heavy load are not joined again.
+switch -- [dict get $settings registers] {
+  free {}
+  keep {
+    set_keep_registers
+  }
+  default {
+    error "synth.tcl: registers is free or keep"
+  }
+}
 read_rtl {*}$rtl_options {*}$sources
 if {[llength [dict get $settings keep]] > 0} {
   set_keep_hierarchy {*}[dict get $settings keep]
 }
 set_reset_inputs [dict get $settings reset]
 
-# Buffer trees on wide nets are built here rather than left to layout, so
-# that the timing report holds their delay.
-set_layout_estimate -figures {pin_trees 4}
-
 # Registers hold the RTL's value, never its complement, for the equivalence check
 set_design_rules -same_polarity
 read_sdc [dict get $settings sdc]
+
+# Buffer trees on wide nets are built here rather than left to layout, so
+# that the timing report holds their delay.
+set figures [list pin_trees 4]
+
+# A period given here is what the cells are built for, as a share of the SDC's
+# clock (the aim), so that the tool does not spend the time left over on area.
+# The SDC's clock and port delays stay, and the timing report times against
+# them. The layout estimate counts its slack against the aim, which leaves the
+# difference of the two periods unused.
+if {[dict exists $settings period]} {
+  set clocks [all_clocks]
+  if {[llength $clocks] != 1} {
+    error "synth.tcl: a period needs exactly one clock in the SDC"
+  }
+  set clock_period [get_property [lindex $clocks 0] period]
+  set build_period [dict get $settings period]
+  if {$build_period <= 0 || $build_period > $clock_period} {
+    error "synth.tcl: period $build_period is not within the clock's $clock_period"
+  }
+  lappend figures aim [expr {double($build_period) / $clock_period}]
+  puts "synth.tcl: built for $build_period of the clock's $clock_period"
+}
+set_layout_estimate -figures $figures
 
 # The inner stages guide the equivalence checker
 if {[dict exists $settings stages]} {
