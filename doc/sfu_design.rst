@@ -322,6 +322,12 @@ formal size.
      - in
      - 1
      - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - reset, active low, asynchronous; the read data is zero until the
+       next read, and a write in the cycle before it or while it is
+       asserted may be lost
    * - ``ram_rd_en``, ``ram_rd_addr``
      - in
      - 1, log2 DEPTH
@@ -336,3 +342,96 @@ formal size.
      - write at the edge ending this cycle
 
 A read of the address being written in the same cycle returns the old word.
+
+In synthesis a memory over 4,096 bits is tiled from the platform's 1R1W
+register file macros (``fakeregfile_128x64`` for the state memories, 512 of
+them per memory at full size and 16 at the layout size). The macros do not
+define a read and a write of the same word at one edge, so every write waits
+a cycle in a register before it reaches its macro, and a read of that word
+is answered from the register. A read enables one row of macros, and a
+one-hot row register, copied for each 32-bit slice of the word, steers the
+read data through an AND-OR tree.
+
+Counter pipeline
+----------------
+
+At ``_l`` the state comes through a seven-input AND-OR mux whose one-hot
+select was decoded at ``_m3`` from the distance found at ``_r``. Bit 0 picks
+the memory word, carried along from ``_q``, and bit *d* the history entry of
+the slot *d* ahead. The packet count adds 1 and the byte count the length in
+a low field as wide as the length (14 bits). The 50 bits above are
+incremented at the same time and chosen by the low carry, so no 64-bit carry
+chain follows the mux. A one-hot op select then forms the loop result: the
+sum for ADD, the state for READ, the written counts for WRITE and zero for
+CLEAR. The loop result is history entry 1 and the write data at ``_w``.
+
+Meter pipeline
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - ``_q``
+     - elapsed is the distance of the youngest older slot on the meter, or
+       (*now* - *ts*) mod 2^T from the state word, subtracted in halves
+       with carry select; the configuration is the SET's own word or the
+       memory word
+   * - ``_m1``
+     - rate (29 bits) and elapsed (32 bits) cut into 8-bit chunks, with one
+       operand copy per chunk product, and the 16 products of 8 by 8 bits
+       formed for each bucket
+   * - ``_m2``
+     - the products summed at their weights into one word
+   * - ``_m3``
+     - the clamp (a product that reaches the largest burst in token units
+       fills any bucket) and one subtract each for A - N and A - B, and
+       B - N and B < N
+   * - ``_l``
+     - one-hot history mux, then T + A, T + (A - N) and T + (A - B) per
+       bucket, compares that decide capped (T + A >= B) and short (T + A < N
+       or B < N), the color from these, the mode and the pre-color, and one
+       four-way select per bucket among T + A, T + A - N, B and B - N
+   * - ``_w``
+     - the loop result, which is history entry 1, written back
+
+An MTR_SET that fills, or that enables a meter whose state says disabled,
+forces both buckets to their bursts. The enable last written by MTR_SET is
+kept in the state word, so this decision uses forwarded state and needs no
+read of the configuration memory, which MTR_SET writes in its own slot.
+
+Command unit
+------------
+
+The descriptor checks run on the staging registers at the doorbell and are
+queued with the descriptor as two bits, which keeps them off the issue
+path. The queue head moves at an edge when initialisation is done, the
+completion queue's level plus the reservation count is below 8, and the
+issue register is empty or its operation is taken in that cycle. A failing
+head moves under the same conditions and is answered instead of entering the
+register. The reservation count rises at every move and falls at every push
+into the completion queue, so it covers the issue register, the operations
+in flight and the answers not yet pushed.
+
+A BADCMD or BADARG answer is pushed at its move edge unless a slot's
+completion arrives in that cycle. It then waits in an 8-entry answer queue
+that drains in cycles without one. Every entry holds a reservation, so the
+answer queue cannot overflow.
+
+The offer on ``cmd_op_*`` is a 2:1 mux between the REFRESH (the waiting
+flag, or a tick decoded from the low bits of the stamp) and the issue
+register. ``sfu_slot_req`` is a flop, set when work is offered, the cycle
+holds no request and no idle input, and a 4-bit count of such cycles has
+reached 14. Any other cycle clears the count. Each global count is two
+32-bit incrementers, and the high half steps on an all-ones flag of the low
+half that is kept a cycle ahead, so the pair always reads as one value.
+
+Synthesis
+---------
+
+``make synth-sfu`` synthesizes the stage at full size. It is built for a
+2,020 ps period, so that the tool keeps 200 ps of the 2,220 ps clock rather
+than trade it for area, and it keeps the register copies that the RTL makes
+to share out heavy loads. Its timing report times against the SDC's
+2,220 ps clock. The figures are in the README.
