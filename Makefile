@@ -62,7 +62,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(SLANG) -q --map-keyword-version '1364-2005+$(CURDIR)/rtl/*.v' -Wextra -Werror \
 	  -f rtl/$*.f dv/sva/dem_top_sva.sv --top $(TOP)
 
-# The stateful stage at full size as above, and at the formal size
+# The stateful stage at full size as above, then with its checkers at the
+# formal and the narrow timestamp sizes
+SFU_LINT_SIZES := DEM_SIZE_FORMAL DEM_SFU_TS_NARROW
+
 lint-sfu:
 	$(VERILATOR) --lint-only --quiet-stats -Wall $(VERILATOR_WAIVERS) -f $(SFU_LIST) \
 	  --top-module $(SFU_TOP)
@@ -71,13 +74,16 @@ lint-sfu:
 	  $(MACRO_MODELS) --top-module $(SFU_TOP)
 	$(SLANG) -q --std 1364-2005 -Wextra -Werror -DSYNTHESIS -f $(SFU_LIST) $(MACRO_MODELS) \
 	  --top $(SFU_TOP)
-	$(VERILATOR) --lint-only --quiet-stats -Wall -DDEM_SIZE_FORMAL $(VERILATOR_WAIVERS) \
-	  -f $(SFU_LIST) --top-module $(SFU_TOP)
-	$(SLANG) -q --std 1364-2005 -Wextra -Werror -DDEM_SIZE_FORMAL -f $(SFU_LIST) --top $(SFU_TOP)
 	$(VERILATOR) --lint-only --quiet-stats -Wall $(VERILATOR_WAIVERS) -f $(SFU_LIST) \
 	  $(SFU_CHECKERS) --top-module $(SFU_TOP)
 	$(SLANG) -q --map-keyword-version '1364-2005+$(CURDIR)/rtl/*.v' -Wextra -Werror \
 	  -f $(SFU_LIST) $(SFU_CHECKERS) --top $(SFU_TOP)
+	$(foreach size,$(SFU_LINT_SIZES), \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall -D$(size) $(VERILATOR_WAIVERS) \
+	  -f $(SFU_LIST) $(SFU_CHECKERS) --top-module $(SFU_TOP) && \
+	  $(SLANG) -q --std 1364-2005 -Wextra -Werror -D$(size) -f $(SFU_LIST) --top $(SFU_TOP) && \
+	  $(SLANG) -q --map-keyword-version '1364-2005+$(CURDIR)/rtl/*.v' -Wextra -Werror \
+	  -D$(size) -f $(SFU_LIST) $(SFU_CHECKERS) --top $(SFU_TOP) &&) true
 
 # Elaboration in synthesis
 elab: $(addprefix elab-,$(BUILDS)) elab-sfu
