@@ -152,6 +152,51 @@ module dem_sfu_ctr_sva (
     end
   end
 
+  // Counter model, zeroed by the init sweep and stepped in slot order from
+  // the slots as they enter the unit. Each slot carries its counts before and
+  // after its own change to _w.
+  logic [WORD_BITS-1:0] model_words[SFU_CTR_ENTRIES];
+  logic model_zeroed[SFU_CTR_ENTRIES];
+  logic touch_a;
+  logic [WORD_BITS-1:0] model_before_a;
+  logic [WORD_BITS-1:0] model_after_a;
+  logic [SFU_STAGE_W:SFU_STAGE_R] model_known;
+  logic [WORD_BITS-1:0] model_before[SFU_STAGE_R:SFU_STAGE_W];
+  logic [WORD_BITS-1:0] model_after[SFU_STAGE_R:SFU_STAGE_W];
+
+  assign touch_a = op_touches(ctr_op_a);
+  assign model_before_a = model_words[ctr_index_a];
+  assign model_after_a = next_word(
+      ctr_op_a, model_before_a, ctr_length_a, {ctr_bytes_a, ctr_packets_a}
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < SFU_CTR_ENTRIES; index++) begin
+        model_zeroed[index] <= 1'b0;
+      end
+      model_known <= '0;
+    end else begin
+      if (ctr_init_en) begin
+        model_zeroed[ctr_init_index] <= 1'b1;
+        model_words[ctr_init_index]  <= '0;
+      end
+      if (touch_a) begin
+        model_words[ctr_index_a] <= model_after_a;
+      end
+      model_known <= {model_known[SFU_STAGE_W-1:SFU_STAGE_R], touch_a && model_zeroed[ctr_index_a]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    model_before[SFU_STAGE_R] <= model_before_a;
+    model_after[SFU_STAGE_R]  <= model_after_a;
+    for (int stage = SFU_STAGE_R + 1; stage <= SFU_STAGE_W; stage++) begin
+      model_before[stage] <= model_before[stage-1];
+      model_after[stage]  <= model_after[stage-1];
+    end
+  end
+
   // Forwarding distance: the youngest older slot on the same index among the
   // six that had not written when this slot read
   logic [SFU_FWD_BITS-1:0] expected_distance_l;
@@ -221,39 +266,6 @@ module dem_sfu_ctr_sva (
   ))
   else $error("counter pipeline control unknown");
 
-  a_touch_stages :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ctr_touch == slot_touch[SFU_STAGE_W:SFU_STAGE_R])
-  else
-    $error(
-        "counter pipeline valid bits %b, slots %b",
-        $sampled(
-            ctr_touch
-        ),
-        $sampled(
-            slot_touch[SFU_STAGE_W:SFU_STAGE_R]
-        )
-    );
-
-  a_op_m3 :
-  assert property (@(posedge clk) disable iff (!rst_n) ctr_op_m3 == slot_op[SFU_STAGE_M3])
-  else
-    $error(
-        "counter op at _m3 is %0d, slot op %0d",
-        $sampled(
-            ctr_op_m3
-        ),
-        $sampled(
-            slot_op[SFU_STAGE_M3]
-        )
-    );
-
-  a_op_decode :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      {ctr_add_l, ctr_keep_l, ctr_load_l} ==
-      {op_l == SFU_CTR_OP_ADD, op_l == SFU_CTR_OP_READ, op_l == SFU_CTR_OP_WRITE})
-  else $error("counter op %0d decoded wrongly at _l", $sampled(op_l));
-
   // The distance names the youngest older slot on the same index
   a_distance :
   assert property (@(posedge clk) disable iff (!rst_n) ctr_select_l == expected_select_l)
@@ -317,6 +329,42 @@ module dem_sfu_ctr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       touch_w |-> {ctr_bytes_w, ctr_packets_w} == state_w)
   else $error("counter result at _w differs from the state selected at _l");
+
+  // Counts against the model: every slot sees the counts left by all earlier
+  // slots, and leaves its own change in the memory
+  a_result_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_known[SFU_STAGE_W] |-> {ctr_bytes_w, ctr_packets_w} == model_before[SFU_STAGE_W])
+  else
+    $error(
+        "counter %0d: result %h, the model holds %h",
+        $sampled(
+            index_w
+        ),
+        $sampled(
+            {ctr_bytes_w, ctr_packets_w}
+        ),
+        $sampled(
+            model_before[SFU_STAGE_W]
+        )
+    );
+
+  a_write_model :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_known[SFU_STAGE_W] && !ctr_init_en |-> ctr_ram_wr_data == model_after[SFU_STAGE_W])
+  else
+    $error(
+        "counter %0d: written %h, the model holds %h",
+        $sampled(
+            index_w
+        ),
+        $sampled(
+            ctr_ram_wr_data
+        ),
+        $sampled(
+            model_after[SFU_STAGE_W]
+        )
+    );
 
   // Memory ports
   a_read_port :
