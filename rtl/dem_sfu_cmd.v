@@ -1,9 +1,8 @@
 // Command unit of the stateful stage. A doorbell queues the staged descriptor
-// with the result of its checks. Once init is done and a completion entry is
-// reserved, the queue head either moves to the issue register, from which it is
-// offered for the next idle input cycle, or is answered at once with BADCMD or
-// BADARG. The refresh walk's REFRESH is offered ahead of it, and the slot
-// request asks the pipeline head for an idle cycle when either one waits.
+// together with the result of its checks. Once init is done and a completion
+// entry is reserved, the queue head moves to the issue register, or is answered
+// at once if it failed. The refresh walk's REFRESH is offered ahead of the
+// issued operation, and we raise a slot request while either one waits.
 module dem_sfu_cmd (
     clk,
     rst_n,
@@ -65,13 +64,14 @@ module dem_sfu_cmd (
   localparam integer INDEX_BITS =
       (SFU_CTR_INDEX_BITS > SFU_MTR_INDEX_BITS) ? SFU_CTR_INDEX_BITS : SFU_MTR_INDEX_BITS;
 
-  // Operation data: the counts of CTR_WRITE or the configuration of MTR_SET,
-  // which never travel together, so they share the bits
+  // Operation data, shared by CTR_WRITE and MTR_SET
   localparam integer OP_DATA_BITS =
       (SFU_CTR_WORD_BITS > SFU_CFG_BITS) ? SFU_CTR_WORD_BITS : SFU_CFG_BITS;
+  localparam integer OD_PACKETS_LSB = 0;
+  localparam integer OD_BYTES_LSB = OD_PACKETS_LSB + SFU_PKT_BITS;
+  localparam integer OD_CFG_LSB = 0;
 
-  // Completion data: the counts of CTR_READ or the configuration and buckets
-  // of MTR_READ, sharing the bits in the same way
+  // Completion data, shared by CTR_READ and MTR_READ
   localparam integer CPL_METER_BITS = SFU_CFG_BITS + 2 * SFU_TOKEN_BITS;
   localparam integer CPL_DATA_BITS =
       (SFU_CTR_WORD_BITS > CPL_METER_BITS) ? SFU_CTR_WORD_BITS : CPL_METER_BITS;
@@ -116,8 +116,8 @@ module dem_sfu_cmd (
   localparam [OWED_BITS-1:0] OWED_ONE = {{(OWED_BITS - 1) {1'b0}}, 1'b1};
   localparam [CPLQ_LEVEL_BITS:0] CPLQ_LIMIT = SFU_CPLQ_DEPTH[CPLQ_LEVEL_BITS:0];
 
-  // Slot request pacing: a request needs this many quiet cycles before the
-  // cycle that raises it
+  // Slot request gap. The counter covers all but the last of the quiet
+  // cycles, and the last is checked as the request flop is set.
   localparam integer GAP_BITS = $clog2(SFU_SLOT_GAP);
   localparam integer GAP_QUIET = SFU_SLOT_GAP - 2;
   localparam [GAP_BITS-1:0] GAP_FULL = GAP_QUIET[GAP_BITS-1:0];
@@ -127,7 +127,7 @@ module dem_sfu_cmd (
 
   input wire clk;
   input wire rst_n;
-  // AXI4-Lite slave, protection bits unused
+  // AXI4-Lite slave
   input wire [DEM_AXI_ADDR_BITS-1:0] s_axil_awaddr;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [DEM_AXI_PROT_BITS-1:0] s_axil_awprot;
@@ -152,15 +152,15 @@ module dem_sfu_cmd (
   output wire s_axil_rvalid;
   input wire s_axil_rready;
   output wire cmd_irq;
-  // from the top: init, stamp and input of the accept edge ending this cycle
+  // Accept edge ending this cycle
   input wire cmd_init_done;
-  // Only the low bits of the stamp place the refresh ticks.
+  // Only the stamp's low bits place the refresh ticks.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SFU_STAMP_BITS-1:0] cmd_stamp;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire cmd_in_idle;
   output reg cmd_slot_req;
-  // operation offered for the accept edge ending this cycle
+  // Offered operation
   output wire cmd_op_valid;
   output wire [SFU_KIND_BITS-1:0] cmd_op_kind;
   output wire [SFU_TAG_BITS-1:0] cmd_op_tag;
@@ -171,7 +171,7 @@ module dem_sfu_cmd (
   output wire [SFU_BYTE_BITS-1:0] cmd_op_bytes;
   output wire [SFU_CFG_BITS-1:0] cmd_op_cfg;
   input wire cmd_op_take;
-  // software operation in its write cycle
+  // Completion from the write stage
   input wire cmd_cpl_valid;
   input wire [SFU_KIND_BITS-1:0] cmd_cpl_kind;
   input wire [SFU_TAG_BITS-1:0] cmd_cpl_tag;
@@ -181,7 +181,7 @@ module dem_sfu_cmd (
   input wire [SFU_CFG_BITS-1:0] cmd_cpl_cfg;
   input wire [SFU_TOKEN_BITS-1:0] cmd_cpl_tc;
   input wire [SFU_TOKEN_BITS-1:0] cmd_cpl_tp;
-  // result port, for the global counts
+  // Result port for global counts
   input wire cmd_out_valid;
   input wire [SFU_COLOR_BITS-1:0] cmd_out_color;
   input wire cmd_out_metered;
@@ -189,8 +189,8 @@ module dem_sfu_cmd (
 
   // AXI slave to register file
   wire cmd_wr_en;
-  // The write word is watched only by the bound checker, because the
-  // register file decodes the address as it is accepted.
+  // Only the bound checker reads the write word, because the register file
+  // decodes the address as it is accepted.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_BITS-1:0] cmd_wr_word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -257,8 +257,7 @@ module dem_sfu_cmd (
   wire cmd_move;
   wire cmd_answer;
 
-  // Completion reservations: the issue register, the operations in flight
-  // and the answers not yet in the completion queue
+  // Completions owed
   reg [OWED_BITS-1:0] cmd_owed;
 
   // Refresh walk
@@ -280,7 +279,7 @@ module dem_sfu_cmd (
   wire [AQ_BITS-1:0] cmd_ansq_head;
   wire cmd_ansq_empty;
   // The answer queue cannot fill, because every entry holds a reservation.
-  // Its full flag and level are watched only by the bound checker.
+  // Only the bound checker reads its full flag and level.
   /* verilator lint_off UNUSEDSIGNAL */
   wire cmd_ansq_full;
   wire [CPLQ_LEVEL_BITS-1:0] cmd_ansq_level;
@@ -293,8 +292,8 @@ module dem_sfu_cmd (
   wire [CP_BITS-1:0] cmd_cplq_head;
   wire [CP_BITS-1:0] cmd_cplq_shown;
   wire cmd_cplq_empty;
-  // The full flag is watched only by the bound checker, because room is
-  // counted from the level.
+  // Only the bound checker reads the full flag, because room is counted from
+  // the level.
   /* verilator lint_off UNUSEDSIGNAL */
   wire cmd_cplq_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -302,7 +301,7 @@ module dem_sfu_cmd (
   wire cmd_cpl_counts;
   wire cmd_cpl_meter;
 
-  // Completion queue head, as the registers show it
+  // Completion head for the registers
   wire [SFU_OPCODE_BITS-1:0] cmd_head_opcode;
   wire cmd_head_counts;
   wire cmd_head_meter;
@@ -400,8 +399,9 @@ module dem_sfu_cmd (
       .cmd_irq(cmd_irq)
   );
 
-  // Descriptor checks. They depend on the descriptor alone, so they are made
-  // on the staging registers and queued with it.
+  // Descriptor checks
+  // The checks need only the descriptor, so we make them on the staging
+  // registers and queue the result with it.
   assign cmd_desc_counter = (cmd_desc_opcode == SFU_OP_CTR_READ) ||
       (cmd_desc_opcode == SFU_OP_CTR_WRITE);
   assign cmd_desc_meter = (cmd_desc_opcode == SFU_OP_MTR_SET) ||
@@ -429,9 +429,10 @@ module dem_sfu_cmd (
 
     cmd_desc_data = {OP_DATA_BITS{1'b0}};
     if (cmd_desc_opcode == SFU_OP_CTR_WRITE) begin
-      cmd_desc_data[SFU_CTR_WORD_BITS-1:0] = {cmd_desc_bytes, cmd_desc_packets};
+      cmd_desc_data[OD_PACKETS_LSB+:SFU_PKT_BITS] = cmd_desc_packets;
+      cmd_desc_data[OD_BYTES_LSB+:SFU_BYTE_BITS]  = cmd_desc_bytes;
     end else begin
-      cmd_desc_data[SFU_CFG_BITS-1:0] = cmd_desc_cfg;
+      cmd_desc_data[OD_CFG_LSB+:SFU_CFG_BITS] = cmd_desc_cfg;
     end
 
     cmd_cmdq_push_data = {CQ_BITS{1'b0}};
@@ -467,9 +468,7 @@ module dem_sfu_cmd (
   assign cmd_next_bad = cmd_cmdq_head[CQ_BAD_BIT];
   assign cmd_next_status = cmd_cmdq_head[CQ_BADARG_BIT] ? SFU_ST_BADARG : SFU_ST_BADCMD;
 
-  // Offer. A REFRESH due in this cycle goes ahead of the issue register. Its
-  // tag and flags read 0, and the data fields are those of the issue register
-  // and are not used.
+  // Refresh due and offer mux
   assign cmd_refresh_tick = cmd_init_done &&
       (cmd_stamp[SFU_REFRESH_BITS-1:0] == {SFU_REFRESH_BITS{1'b0}});
   assign cmd_refresh_due = cmd_refresh_wait || cmd_refresh_tick;
@@ -479,9 +478,9 @@ module dem_sfu_cmd (
   assign cmd_op_tag = cmd_issue_tag & {SFU_TAG_BITS{!cmd_refresh_due}};
   assign cmd_op_clear = cmd_issue_clear && !cmd_refresh_due;
   assign cmd_op_fill = cmd_issue_fill && !cmd_refresh_due;
-  assign cmd_op_packets = cmd_issue_data[0+:SFU_PKT_BITS];
-  assign cmd_op_bytes = cmd_issue_data[SFU_PKT_BITS+:SFU_BYTE_BITS];
-  assign cmd_op_cfg = cmd_issue_data[0+:SFU_CFG_BITS];
+  assign cmd_op_packets = cmd_issue_data[OD_PACKETS_LSB+:SFU_PKT_BITS];
+  assign cmd_op_bytes = cmd_issue_data[OD_BYTES_LSB+:SFU_BYTE_BITS];
+  assign cmd_op_cfg = cmd_issue_data[OD_CFG_LSB+:SFU_CFG_BITS];
 
   always @(*) begin
     cmd_op_index = {SFU_DESC_INDEX_BITS{1'b0}};
@@ -495,9 +494,9 @@ module dem_sfu_cmd (
   assign cmd_refresh_run  = cmd_refresh_due && cmd_op_take;
   assign cmd_issue_take   = cmd_issue_valid && !cmd_refresh_due && cmd_op_take;
 
-  // Refresh walk. A tick while a REFRESH still waits is dropped, even when
-  // the waiting one takes this cycle's slot, and the waiting one keeps its
-  // meter.
+  // Refresh walk
+  // A tick that finds a REFRESH waiting is dropped, even when the waiting one
+  // takes this cycle's slot.
   assign cmd_refresh_drop = cmd_refresh_tick && cmd_refresh_wait;
 
   always @(posedge clk or negedge rst_n) begin
@@ -512,9 +511,7 @@ module dem_sfu_cmd (
     end
   end
 
-  // Issue. The head leaves the queue once init is done, a completion entry
-  // is free for it and the issue register is empty or handing its operation
-  // over in this cycle. A bad head is answered there instead.
+  // Issue register
   assign cmd_cpl_room = ({1'b0, cmd_cplq_level} + {1'b0, cmd_owed}) < CPLQ_LIMIT;
   assign cmd_issue_free = !cmd_issue_valid || cmd_issue_take;
   assign cmd_move = !cmd_cmdq_empty && cmd_init_done && cmd_cpl_room && cmd_issue_free;
@@ -539,8 +536,7 @@ module dem_sfu_cmd (
     end
   end
 
-  // The wide fields load on every move, because a move finds the register
-  // free, and keep no reset.
+  // Wide fields, loaded on every move and not reset
   always @(posedge clk) begin
     if (cmd_move) begin
       cmd_issue_tag   <= cmd_next_tag;
@@ -549,8 +545,9 @@ module dem_sfu_cmd (
     end
   end
 
-  // Reservations: one taken at each move, one given back at each completion
-  // queue push
+  // Completion reservations
+  // A move reserves an entry and a push returns one, so the count covers the
+  // issue register, the slots in flight and the waiting answers.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_owed <= {OWED_BITS{1'b0}};
@@ -561,9 +558,7 @@ module dem_sfu_cmd (
     end
   end
 
-  // Slot requests. A cycle is quiet when it holds no request and no idle
-  // input cycle, and a request needs work waiting and 15 quiet cycles before
-  // the cycle it is raised in.
+  // Slot requests
   assign cmd_slot_quiet = !cmd_slot_req && !cmd_in_idle;
 
   always @(posedge clk or negedge rst_n) begin
@@ -580,9 +575,9 @@ module dem_sfu_cmd (
     end
   end
 
-  // Answers. The completion queue takes one push a cycle and a completion in
-  // its write cycle must go in at once, so an answer meeting one waits in the
-  // answer queue, and so do the answers behind it.
+  // Answer queue
+  // A completion in its write cycle must enter the completion queue at once,
+  // so an answer that meets one waits here, and so do the answers behind it.
   assign cmd_ansq_push = cmd_answer && (cmd_cpl_valid || !cmd_ansq_empty);
   assign cmd_ansq_pop = !cmd_cpl_valid && !cmd_ansq_empty;
   assign cmd_ansq_push_data[AQ_TAG_LSB+:SFU_TAG_BITS] = cmd_next_tag;
@@ -605,8 +600,7 @@ module dem_sfu_cmd (
       .fifo_level(cmd_ansq_level)
   );
 
-  // Completion queue. The entry is picked by the completion flag and the
-  // answer queue alone, which keeps the wide data select off the issue logic.
+  // Completion queue
   assign cmd_cplq_push  = cmd_cpl_valid || !cmd_ansq_empty || cmd_answer;
   assign cmd_cpl_counts = (cmd_cpl_kind == SFU_KIND_CTR_READ);
   assign cmd_cpl_meter  = (cmd_cpl_kind == SFU_KIND_MTR_READ);
@@ -656,8 +650,7 @@ module dem_sfu_cmd (
       .fifo_level(cmd_cplq_level)
   );
 
-  // Head registers read 0 while the queue is empty, and so do the data
-  // fields that do not belong to the head's operation
+  // Head fields, zero where they do not apply
   assign cmd_cplq_shown = cmd_cplq_head & {CP_BITS{!cmd_cplq_empty}};
   assign cmd_head_opcode = cmd_cplq_shown[CP_OPCODE_LSB+:SFU_OPCODE_BITS];
   assign cmd_head_counts = (cmd_head_opcode == SFU_OP_CTR_READ);

@@ -1,7 +1,4 @@
-// Global 64-bit count in two halves, with a holding register for the high half.
-// The high half steps on a flag that says the low half is all ones, and the
-// flag is kept a cycle ahead, so neither half waits on the other's carry and
-// the two always read as one consistent count.
+// Global 64-bit count with a held high half
 module dem_sfu_cmd_count (
     clk,
     rst_n,
@@ -19,7 +16,7 @@ module dem_sfu_cmd_count (
   input wire clk;
   input wire rst_n;
   input wire count_inc;
-  // latch the high half, in the cycle the low half is read
+  // Low half read in this cycle
   input wire count_latch;
   output reg [HALF_BITS-1:0] count_low;
   output reg [HALF_BITS-1:0] count_held;
@@ -27,6 +24,9 @@ module dem_sfu_cmd_count (
   reg [HALF_BITS-1:0] count_high;
   reg count_low_full;
 
+  // Split count
+  // The high half steps on a flag, set a cycle ahead, that says the low half
+  // is all ones, so neither half waits on the other's carry.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_low      <= {HALF_BITS{1'b0}};

@@ -1,8 +1,8 @@
 // Register file of the stateful stage's command unit, with the global counts
-// and the interrupt flop. Addresses are decoded into one-hot selects as the
-// AXI slave accepts them, so a read is a flat AND-OR of registered selects and
-// a write only looks at its own select bit. A read word is registered in the
-// cycle the read is performed and handed to the slave in the next.
+// and the interrupt flop. We decode each address into one-hot selects as the
+// AXI slave accepts it, so a read is a flat AND-OR of registered selects and a
+// write looks only at its own select bit. The read word is registered in the
+// perform cycle and handed to the slave in the next.
 module dem_sfu_cmd_regs (
     clk,
     rst_n,
@@ -88,8 +88,7 @@ module dem_sfu_cmd_regs (
       OFS_DESC_FIRST[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
   localparam [WORD_BITS-1:0] WORD_CPL_FIRST = OFS_CPL_FIRST[DEM_AXI_ADDR_BITS-1:DEM_AXI_OFFSET_BITS];
 
-  // Select bits, one per register word. The counts, the descriptor and the
-  // completion head are runs of consecutive words.
+  // Select bits, one per register word
   localparam integer COUNTS = 4;
   localparam integer CNT_WORDS = 2 * COUNTS;
   localparam integer DESC_WORDS = 10;
@@ -132,7 +131,7 @@ module dem_sfu_cmd_regs (
   localparam integer SEL_CPL_TP_LO = SEL_CPL_FIRST + 13;
   localparam integer SEL_CPL_POP = SEL_CPL_FIRST + 15;
 
-  // Global counts, in the order of their registers
+  // Global counts in register order
   localparam integer COUNT_GREEN = 0;
   localparam integer COUNT_YELLOW = 1;
   localparam integer COUNT_RED = 2;
@@ -173,6 +172,16 @@ module dem_sfu_cmd_regs (
   localparam integer FLAGS_ENABLE_BIT = 0;
   localparam integer FLAGS_AWARE_BIT = 1;
 
+  // Descriptor words, from the descriptor's first select
+  localparam integer DESC_OP_LSB = (SEL_DESC_OP - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_INDEX_LSB = (SEL_DESC_INDEX - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_PKTS_LSB = (SEL_DESC_PKTS_LO - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_BYTES_LSB = (SEL_DESC_BYTES_LO - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_CIR_LSB = (SEL_DESC_CIR - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_PIR_LSB = (SEL_DESC_PIR - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_CBS_LSB = (SEL_DESC_CBS - SEL_DESC_FIRST) * DATA_BITS;
+  localparam integer DESC_PBS_LSB = (SEL_DESC_PBS - SEL_DESC_FIRST) * DATA_BITS;
+
   localparam [BUILD_INDEX_BITS-1:0] BUILD_CTR = SFU_CTR_INDEX_BITS[BUILD_INDEX_BITS-1:0];
   localparam [BUILD_INDEX_BITS-1:0] BUILD_MTR = SFU_MTR_INDEX_BITS[BUILD_INDEX_BITS-1:0];
   localparam [BUILD_TS_BITS-1:0] BUILD_TS = SFU_TS_BITS[BUILD_TS_BITS-1:0];
@@ -183,7 +192,7 @@ module dem_sfu_cmd_regs (
 
   input wire clk;
   input wire rst_n;
-  // register access from the AXI slave
+  // Register access
   input wire cmd_wr_en;
   input wire [DATA_BITS-1:0] cmd_wr_data;
   input wire [STRB_BITS-1:0] cmd_wr_strb;
@@ -194,7 +203,7 @@ module dem_sfu_cmd_regs (
   input wire [WORD_BITS-1:0] cmd_ar_word;
   input wire cmd_aw_take;
   input wire [WORD_BITS-1:0] cmd_aw_word;
-  // staged descriptor
+  // Staged descriptor
   output reg [SFU_OPCODE_BITS-1:0] cmd_desc_opcode;
   output reg [SFU_TAG_BITS-1:0] cmd_desc_tag;
   output reg [SFU_DESC_INDEX_BITS-1:0] cmd_desc_index;
@@ -208,22 +217,21 @@ module dem_sfu_cmd_regs (
   output reg [DATA_BITS-1:0] cmd_desc_pir;
   output reg [DATA_BITS-1:0] cmd_desc_cbs;
   output reg [DATA_BITS-1:0] cmd_desc_pbs;
-  // queue control
+  // Queue control
   output wire cmd_doorbell;
   output wire cmd_cpl_pop;
   input wire cmd_cmdq_full;
   input wire [CMDQ_LEVEL_BITS-1:0] cmd_cmdq_level;
   input wire cmd_cplq_empty;
   input wire [CPLQ_LEVEL_BITS-1:0] cmd_cplq_level;
-  // events: a BADCMD or BADARG answer, a REFRESH dropped
+  // Answer and drop events
   input wire cmd_answer_error;
   input wire cmd_refresh_drop;
-  // status
+  // Status
   input wire cmd_init_done;
   input wire cmd_refresh_due;
   input wire [SFU_MTR_INDEX_BITS-1:0] cmd_refresh_meter;
-  // completion queue head, zero while the queue is empty and in fields that
-  // do not apply to its operation
+  // Completion head, zero where not applicable
   input wire [SFU_TAG_BITS-1:0] cmd_head_tag;
   input wire [SFU_OPCODE_BITS-1:0] cmd_head_opcode;
   input wire [SFU_STATUS_BITS-1:0] cmd_head_status;
@@ -233,15 +241,15 @@ module dem_sfu_cmd_regs (
   input wire [SFU_CFG_BITS-1:0] cmd_head_cfg;
   input wire [SFU_TOKEN_BITS-1:0] cmd_head_tc;
   input wire [SFU_TOKEN_BITS-1:0] cmd_head_tp;
-  // result port, for the global counts
+  // Result port for global counts
   input wire cmd_out_valid;
   input wire [SFU_COLOR_BITS-1:0] cmd_out_color;
   input wire cmd_out_metered;
   input wire cmd_out_init;
-  // interrupt
+  // Interrupt
   output reg cmd_irq;
 
-  // Staging registers wider than what the queue takes
+  // Full-width count staging
   reg [WIDE_BITS-1:0] cmd_desc_pkts_wide;
   reg [WIDE_BITS-1:0] cmd_desc_bytes_wide;
 
@@ -286,7 +294,7 @@ module dem_sfu_cmd_regs (
 
   genvar count;
 
-  // One-hot select of a word offset, all zero where the offset is unmapped
+  // One-hot select, zero if unmapped
   function automatic [SELECTS-1:0] reg_select;
     input [WORD_BITS-1:0] word_index;
     reg [DEM_AXI_ADDR_BITS-1:0] offset;
@@ -316,8 +324,7 @@ module dem_sfu_cmd_regs (
     end
   endfunction
 
-  // Read decode, as the address is accepted. The read is performed in the
-  // next cycle, and the selects hold until the next address is accepted.
+  // Read decode at address accept
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_rd_select   <= {SELECTS{1'b0}};
@@ -332,7 +339,7 @@ module dem_sfu_cmd_regs (
     end
   end
 
-  // Write decode, as the address is accepted
+  // Write decode at address accept
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_wr_select   <= {SELECTS{1'b0}};
@@ -351,19 +358,19 @@ module dem_sfu_cmd_regs (
     cmd_irq_enable_word[IRQ_BITS-1:0] = cmd_irq_enable;
 
     cmd_desc_words = {(DESC_WORDS * DATA_BITS) {1'b0}};
-    cmd_desc_words[0*DATA_BITS+OP_OPCODE_LSB+:SFU_OPCODE_BITS] = cmd_desc_opcode;
-    cmd_desc_words[0*DATA_BITS+OP_TAG_LSB+:SFU_TAG_BITS] = cmd_desc_tag;
-    cmd_desc_words[1*DATA_BITS+:SFU_DESC_INDEX_BITS] = cmd_desc_index;
-    cmd_desc_words[1*DATA_BITS+INDEX_CLEAR_BIT] = cmd_desc_clear;
-    cmd_desc_words[1*DATA_BITS+INDEX_FILL_BIT] = cmd_desc_fill;
-    cmd_desc_words[1*DATA_BITS+INDEX_ENABLE_BIT] = cmd_desc_enable;
-    cmd_desc_words[1*DATA_BITS+INDEX_AWARE_BIT] = cmd_desc_aware;
-    cmd_desc_words[2*DATA_BITS+:WIDE_BITS] = cmd_desc_pkts_wide;
-    cmd_desc_words[4*DATA_BITS+:WIDE_BITS] = cmd_desc_bytes_wide;
-    cmd_desc_words[6*DATA_BITS+:DATA_BITS] = cmd_desc_cir;
-    cmd_desc_words[7*DATA_BITS+:DATA_BITS] = cmd_desc_pir;
-    cmd_desc_words[8*DATA_BITS+:DATA_BITS] = cmd_desc_cbs;
-    cmd_desc_words[9*DATA_BITS+:DATA_BITS] = cmd_desc_pbs;
+    cmd_desc_words[DESC_OP_LSB+OP_OPCODE_LSB+:SFU_OPCODE_BITS] = cmd_desc_opcode;
+    cmd_desc_words[DESC_OP_LSB+OP_TAG_LSB+:SFU_TAG_BITS] = cmd_desc_tag;
+    cmd_desc_words[DESC_INDEX_LSB+:SFU_DESC_INDEX_BITS] = cmd_desc_index;
+    cmd_desc_words[DESC_INDEX_LSB+INDEX_CLEAR_BIT] = cmd_desc_clear;
+    cmd_desc_words[DESC_INDEX_LSB+INDEX_FILL_BIT] = cmd_desc_fill;
+    cmd_desc_words[DESC_INDEX_LSB+INDEX_ENABLE_BIT] = cmd_desc_enable;
+    cmd_desc_words[DESC_INDEX_LSB+INDEX_AWARE_BIT] = cmd_desc_aware;
+    cmd_desc_words[DESC_PKTS_LSB+:WIDE_BITS] = cmd_desc_pkts_wide;
+    cmd_desc_words[DESC_BYTES_LSB+:WIDE_BITS] = cmd_desc_bytes_wide;
+    cmd_desc_words[DESC_CIR_LSB+:DATA_BITS] = cmd_desc_cir;
+    cmd_desc_words[DESC_PIR_LSB+:DATA_BITS] = cmd_desc_pir;
+    cmd_desc_words[DESC_CBS_LSB+:DATA_BITS] = cmd_desc_cbs;
+    cmd_desc_words[DESC_PBS_LSB+:DATA_BITS] = cmd_desc_pbs;
 
     cmd_head_packets_wide = {WIDE_BITS{1'b0}};
     cmd_head_packets_wide[SFU_PKT_BITS-1:0] = cmd_head_packets;
@@ -440,8 +447,7 @@ module dem_sfu_cmd_regs (
     end
   end
 
-  // Read reply. The word is registered every cycle, and the slave takes it
-  // in the cycle after the perform cycle.
+  // Read reply register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_rd_own <= {DATA_BITS{1'b0}};
@@ -453,15 +459,15 @@ module dem_sfu_cmd_regs (
   assign cmd_rd_reply_data = cmd_rd_own;
   assign cmd_rd_reply_error = cmd_rd_unmapped;
 
-  // Writes: doorbell, pop and errors
-  // A doorbell is refused when the queue is full at the start of the cycle,
+  // Doorbell, pop and write errors
+  // A doorbell is refused on a queue that is full at the start of the cycle,
   // even if an operation leaves it in that cycle.
   assign cmd_refused = cmd_wr_hit[SEL_DOORBELL] && cmd_cmdq_full;
   assign cmd_doorbell = cmd_wr_hit[SEL_DOORBELL] && !cmd_cmdq_full;
   assign cmd_cpl_pop = cmd_wr_hit[SEL_CPL_POP] && !cmd_cplq_empty;
   assign cmd_wr_error = cmd_wr_unmapped || cmd_refused;
 
-  // Writes: byte strobes on the old word of a read-write register
+  // Byte strobe merge
   always @(*) begin
     cmd_wr_old = cmd_irq_enable_word & {DATA_BITS{cmd_wr_select[SEL_IRQ_ENABLE]}};
     for (old_word = 0; old_word < DESC_WORDS; old_word = old_word + 1) begin
@@ -529,7 +535,7 @@ module dem_sfu_cmd_regs (
     end
   end
 
-  // The queue keeps the low bits of the counts that fit the counter widths
+  // Counts cut to the counter widths
   assign cmd_desc_packets = cmd_desc_pkts_wide[SFU_PKT_BITS-1:0];
   assign cmd_desc_bytes   = cmd_desc_bytes_wide[SFU_BYTE_BITS-1:0];
 
@@ -548,8 +554,9 @@ module dem_sfu_cmd_regs (
     end
   end
 
-  // Global counts. A read of a LO word latches the HI word of the same count
-  // in its perform cycle, before any change at the edge that ends it.
+  // Global counts
+  // A LO read latches HI in its perform cycle, so both halves are those from
+  // before any change at the edge that ends it.
   assign cmd_count_inc[COUNT_GREEN] = cmd_out_valid && cmd_out_metered &&
       (cmd_out_color == SFU_GREEN);
   assign cmd_count_inc[COUNT_YELLOW] = cmd_out_valid && cmd_out_metered &&
@@ -572,8 +579,8 @@ module dem_sfu_cmd_regs (
     end
   endgenerate
 
-  // Interrupt status, enable and output. A new error wins over a clear in
-  // the same cycle.
+  // Interrupt
+  // A new error wins over a clear of the error bit in the same cycle.
   assign cmd_error_clear = cmd_wr_hit[SEL_IRQ_STATUS] && cmd_wr_strb[IRQ_ERROR_LANE] &&
       cmd_wr_data[IRQ_ERROR_BIT];
 
