@@ -117,3 +117,70 @@ learn unit, so there the learning tests only check that nothing is learned.
      - ``meet_profile_rewrite``, and the learn checker's assertions that the
        committed action changes only at a commit, with both words, and is
        what each insert takes
+
+Stateful stage
+--------------
+
+The stateful stage's plan had the same kind of review before its RTL was
+written, by a reviewer who had no part in it. The four findings below were
+fixed in the plan, and the interface specification of the stage carries
+each fix. Test names are the ``+TEST`` names of the stage's testbench,
+which ``make test`` runs on the seeds of ``dv/tests/cases/sfu_seeds.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR1
+     - High
+     - The slot request was a level held until an operation was injected
+       and then held low for 15 cycles. An idle cycle made at the pipeline
+       head reaches the stage 14 or more cycles later, so a head that
+       answered every request gave up about 15 cycles per operation. With
+       the completion queue full, or a doorbell rung during the init sweep,
+       the request stayed high and a compliant head stopped all traffic.
+     - The request is a one-cycle pulse that asks for one idle cycle. It is
+       raised only for an operation that can be injected at once, and at
+       most once in 16 cycles counted from the last request or the last
+       idle input cycle.
+     - ``slot_pacing`` (14-cycle round trip), ``slot_full_cpl``,
+       ``slot_init``, and the pacing assertions of the top's and the
+       command unit's checkers
+   * - SR2
+     - Medium
+     - A meter at 10/20 Mb/s with 1 MiB bursts is empty under a 100 Gb/s
+       flow. An MTR_SET that raised PIR to 21 Mb/s refilled both buckets,
+       and about 700 packets of 1,500 bytes went green. A controller
+       retuning every millisecond let about 8.4 Gb/s through as green.
+     - MTR_SET fills the buckets only with its fill flag or when it enables
+       a disabled meter. Otherwise it refills them to its own slot at the
+       new rates and clamps them to the new bursts.
+     - ``mtr_set_traffic``
+   * - SR3
+     - Medium
+     - The token loop with a three-input add of about 50 bits, the
+       saturation select and the color fan-out came to 2.1 to 2.2 ns
+       against a 2.22 ns cycle at the slow corner.
+     - The last multiply stage forms A - N, A - burst and burst < N, and
+       the compare with N uses min(x, B) < N exactly when x < N or B < N.
+       The loop is a history mux, two-input adds and one four-way select.
+     - ``make synth-sfu`` (full size, 450 MHz)
+   * - SR4
+     - Medium
+     - At a reduced timestamp width with idle cycles starved, a meter's
+       refresh came late and elapsed wrapped (300 cycles seen as 44). The
+       RTL marked a packet red where a model that ignored refreshes said
+       green. Refreshes have no completion, so no model could know when
+       they ran.
+     - When a REFRESH runs is fixed by the visible idle cycles (due every P
+       cycles, first idle cycle at or after the due edge, ahead of
+       software operations, at most one waiting). The model applies
+       refreshes at those slots, and completions carry a 32-bit cycle
+       stamp that does not depend on the timestamp width.
+     - ``starve_honored`` and ``starve_unhonored`` at the narrow timestamp
+       size

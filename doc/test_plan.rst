@@ -310,3 +310,98 @@ which reports them as known failures without failing the target. A shorter
 run picks its tools, tests and seeds, for example::
 
    make soak NPROC=2 SOAK_TOOLS=sim SOAK_TESTS="random random_queued_rehash" SOAK_SEED_LIMIT=3
+
+Stateful stage
+--------------
+
+The stateful stage has a testbench of its own in ``dv/tb_sfu``, in the
+same style. It drives the packet port and the AXI4-Lite slave, emulates the
+pipeline head that answers ``sfu_slot_req``, reads completions back through
+the registers, and checks every result and completion against a
+transaction-level model of every counter and meter. The model and the tests
+are written from the stage's interface specification. The scoreboard places
+each slot by its stamp: packets by the edge that sampled them, software
+operations by their CPL_STAMP, and REFRESHes by the rule of the
+specification's Refresh section, worked out from the idle input cycles. A
+packet's result is checked only once every operation that could still take
+a slot before it has been placed, because completions reach the testbench
+only when software reads them. The environment checks the fixed latency of
+every result itself. The model has a self-test of cases worked by hand from
+the specification (``make sfu-model-sim-full`` and the narrow, Verilator
+variants), and the meter pipeline, the hardest unit, has a testbench of its
+own against an independent implementation of the meter arithmetic
+(``make tb-sfu-mtr``).
+
+Tests run at full size, or at the narrow timestamp size (16-bit timestamp,
+1,024 meters, a REFRESH every 8 cycles) where refresh, wrap and starvation
+are the point. Runs are named ``tb-sfu-TEST-SEED`` and
+``tb-sfunarrow-TEST-SEED``, and ``tb-sfurand-reset_mid-SEED`` starts from a
+random state. The seeds are in ``dv/tests/cases/sfu_seeds.txt`` and
+``sfu_directed_seeds.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``smoke``
+     - A few packets and each operation once
+   * - ``random``
+     - Constrained-random phases of packets (hot, recent or random
+       indices, lengths, pre-colors, idle gaps) and software operations
+       (every opcode, with and without clear and fill, illegal opcodes and
+       arguments), AXI pacing, the pipeline head on, resets in mid-traffic
+   * - ``rate_same``, ``rate_d2`` to ``rate_d7``, ``rate_pair``,
+       ``rate_random``
+     - 200,000 packets, one every cycle, on one index (distance 1), on d
+       indices in turn (distance d, 7 being just past the forwarding
+       window), on two indices in random order, and on random indices
+   * - ``latency``
+     - Every packet at the fixed latency, over every meter mode, color and
+       forwarding distance and through the init sweep
+   * - ``slot_pacing``
+     - A head with a 14-cycle round trip, packets and operations
+       throughout: at most one request in 16 cycles, none without work,
+       every operation in the slot the specification predicts
+   * - ``conform_rate_1g``, ``_10g``, ``_100g``, ``_400g``
+     - Overload on one meter for 200,000 packets: green bytes within 1% of
+       CIR and green and yellow bytes within 1% of PIR
+   * - ``regs``, ``errors``
+     - Reset values and access types, SLVERR, the 64-bit counts; BADCMD,
+       every BADARG, the doorbell on a full queue, irq
+   * - ``fwd_packets``, ``fwd_op_after_packet``, ``fwd_packet_after_op``
+     - Two packets, or a packet and an operation of every kind, on one
+       index at every distance 1 to 7, with the operation's CPL_STAMP
+       checked against the idle cycle planned for it
+   * - ``ctr_clear_traffic``
+     - Clearing reads under traffic on their counter add up to what was
+       sent (with a final read)
+   * - ``mtr_set_traffic``
+     - MTR_SET with and without fill on an emptied meter under traffic
+       (SR2)
+   * - ``starve_honored``, ``starve_unhonored``
+     - Long stretches without idle cycles at the narrow size, with slot
+       requests answered or not: REFRESHes wait and are dropped, elapsed
+       wraps, colors and CNT_REFRESH_DROP as predicted (SR4)
+   * - ``slot_full_cpl``, ``slot_init``
+     - No request while nothing can be injected, with the completion queue
+       full or during the init sweep, and requests once work can run (SR1)
+   * - ``init_packets``
+     - Packets every cycle through the init sweep and into normal operation
+   * - ``reset_mid``
+     - Reset alone in mid-traffic with operations in flight and queued,
+       then an AXI read, an AXI write and a packet in the first cycle after
+       it ends
+   * - ``meet_*``
+     - The meetings of the specification's table: a doorbell as an
+       operation leaves a full queue, a head read and a push in the cycle
+       of a CPL_POP, a REFRESH and an operation in one idle cycle, a
+       REFRESH falling due while one waits, a W1C as an error sets, a
+       CNT_x_LO read as the count changes
+
+The covergroups of ``dem_sfu_env_pkg`` cross the forwarding distance (none
+and 1 to 7) with the slot kind (packet and each operation), the color with
+the meter mode (blind, aware, disabled, unmetered), the opcode with the
+status, and record a doorbell refused on a full queue, a full completion
+queue and slot requests for each kind of waiting work. The stage's line and
+branch coverage is not measured yet.
