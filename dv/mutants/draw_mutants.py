@@ -28,6 +28,10 @@ UNITS = [
     ("mig", ["dem_mig.v"]),
     ("lrn", ["dem_lrn*.v"]),
     ("top", ["dem_top.v"]),
+    ("sfu_top", ["dem_sfu_top.v"]),
+    ("sfu_ctr", ["dem_sfu_ctr*.v"]),
+    ("sfu_mtr", ["dem_sfu_mtr*.v"]),
+    ("sfu_cmd", ["dem_sfu_cmd*.v"]),
     ("common", ["dem_fifo.v", "dem_ram_sp.v", "dem_reset_sync.v"]),
 ]
 
@@ -63,7 +67,16 @@ QUOTA_SECOND = {
     "common": (1, 1),
 }
 
-SHARES = {"first": QUOTA, "second": QUOTA_SECOND}
+# Rows of the stateful stage, 15 control and 15 data, at least four per
+# unit. The meter pipeline holds the most logic and gets the most.
+QUOTA_SFU = {
+    "sfu_top": (4, 3),
+    "sfu_ctr": (3, 4),
+    "sfu_mtr": (4, 5),
+    "sfu_cmd": (4, 3),
+}
+
+SHARES = {"first": QUOTA, "second": QUOTA_SECOND, "sfu": QUOTA_SFU}
 
 # Files with a formal job that proves their whole behaviour at the formal
 # size. Their rows are run against the proof instead of a simulation.
@@ -460,14 +473,15 @@ def elaborated(tree, line, build, slang="slang"):
     copy.write_text("".join(lines), encoding="utf-8")
     try:
         result = subprocess.run([slang, "-q", "--std", "1364-2005", "-f", f"rtl/{build}.f",
-                                 "--top", "dem_top"], cwd=tree, capture_output=True, text=True)
+                                 "--top", run_mutants.TOPS[build]], cwd=tree, capture_output=True,
+                                text=True)
     finally:
         copy.write_text(original, encoding="utf-8")
     return result.returncode != 0 and PROBE_NAME in result.stdout + result.stderr
 
 
 def other_build(test):
-    if test.startswith(run_mutants.FORMAL_PREFIX):
+    if test.startswith(run_mutants.FORMAL_PREFIX) or run_mutants.build_of(test) == "sfu":
         return test
     if "-flow" in test:
         return test.replace("-flow", "-host", 1)
@@ -476,9 +490,48 @@ def other_build(test):
 
 # Tests
 
+# Tests of the stateful stage. A full-size run waits out the 32,768-cycle
+# init sweep, and the meter pipeline's own testbench is both the quickest
+# and the one that checks every slot of that unit against a model.
+# REFRESH drops need the narrow timestamp, where a REFRESH falls due often.
+SFU_RESET_TEST = "tb-sfu-reset_mid-1"
+SFU_RANDOM_TEST = "tb-sfu-random-1"
+SFU_STARVE_TEST = "tb-sfunarrow-starve_unhonored-1"
+
+
+def sfu_test_for(unit, line, operator):
+    name = line.path.name
+    code = code_of(line.raw)
+    if unit == "sfu_mtr":
+        return "tb-sfu-mtr-full-1"
+    if operator == "reset-invert":
+        return SFU_RESET_TEST
+    if unit == "sfu_ctr":
+        return SFU_RANDOM_TEST
+    if unit == "sfu_top":
+        # The smoke test starts after init and never resets or wraps
+        if re.search(r"init|stamp|rst", code):
+            return SFU_RANDOM_TEST
+        return "tb-sfu-smoke-1"
+    if re.search(r"slot|gap|quiet", code):
+        return "tb-sfu-slot_pacing-1"
+    if "drop" in code:
+        return SFU_STARVE_TEST
+    if name in ("dem_sfu_cmd_regs.v", "dem_sfu_cmd_count.v"):
+        if re.search(r"refus|answer|error", code):
+            return "tb-sfu-errors-1"
+        return "tb-sfu-regs-1"
+    if re.search(r"bad|known|answer|status", code):
+        return "tb-sfu-errors-1"
+    # Queues, issue register, reservations, refresh walk and completions
+    return SFU_RANDOM_TEST
+
+
 def test_for(unit, line, operator=None):
     name = line.path.name
     code = code_of(line.raw)
+    if unit.startswith("sfu_"):
+        return sfu_test_for(unit, line, operator)
     if name in FORMAL_TESTS:
         return FORMAL_TESTS[name]
     if unit == "hash":
@@ -621,11 +674,33 @@ def draw(quota, existing, random_source, tree, log):
     return rows, missing
 
 
+def missing_targets(revision, tests, work):
+    """The simulation tests that are no make target in the commit's tree."""
+    tree = work.resolve() / "targets"
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", "--format=tar", revision],
+                             capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(tree)], input=archive.stdout, check=True)
+    missing = []
+    for test in sorted(tests):
+        if test.startswith(run_mutants.FORMAL_PREFIX):
+            continue
+        result = subprocess.run(["make", "-n", "--no-print-directory", test,
+                                 f"BUILD={tree / 'build'}"], cwd=tree, capture_output=True,
+                                text=True, env=run_mutants.child_environment())
+        if result.returncode != 0:
+            missing.append(test)
+    shutil.rmtree(tree)
+    return missing
+
+
 def parse_additions(items):
     quota = {}
     for item in items:
         parts = item.split(":")
-        if (len(parts) != 3 or parts[0] not in QUOTA or parts[1] not in ("control", "data")
+        if (len(parts) != 3 or parts[0] not in dict(UNITS) or parts[1] not in ("control", "data")
                 or not parts[2].isdigit()):
             raise ValueError(f"--add takes UNIT:control|data:COUNT, not {item}")
         quota[(parts[0], parts[1])] = quota.get((parts[0], parts[1]), 0) + int(parts[2])
@@ -684,6 +759,13 @@ def main():
             print(f"draw_mutants: {count} {klass} rows of {unit} could not be drawn",
                   file=sys.stderr)
         print("draw_mutants: the table was not changed", file=sys.stderr)
+        return 1
+
+    # A row whose test the commit cannot run could never be killed
+    missing = missing_targets(options.rev, {row["test"] for row in rows}, options.work)
+    if missing:
+        print(f"draw_mutants: no make target {' '.join(missing)} in {commit}; "
+              "the table was not changed", file=sys.stderr)
         return 1
 
     numbers = [int(re.sub(r"\D", "", row["id"]) or 0) for row in existing]

@@ -28,7 +28,8 @@ COPY_SKIP_ANYWHERE = {"__pycache__", "obj_dir"}
 
 # Lines the testbenches print once the simulation is running. A failing run
 # without one never got past compile or elaboration, so it is not a kill.
-STARTED = re.compile(r"^(TEST \S+ seed \d+:|tb_hash: \d+ configurations)", re.M)
+STARTED = re.compile(r"^(TEST \S+ seed \d+:|tb_hash: \d+ configurations|tb_sfu_mtr: \d+ meters)",
+                     re.M)
 
 # A test named formal:JOB runs the formal job JOB of dv/formal on the copy.
 # Only a counterexample kills; an undecided proof or a crash does not.
@@ -198,7 +199,14 @@ def apply_row(tree, row):
     return placement
 
 
+# Top of each file list. The stateful stage has a list of its own, and all
+# its tests are named tb-sfu*.
+TOPS = {"flow": "dem_top", "host": "dem_top", "sfu": "dem_sfu_top"}
+
+
 def build_of(test):
+    if test.startswith("tb-sfu"):
+        return "sfu"
     return "host" if "-host" in test else "flow"
 
 
@@ -230,8 +238,8 @@ def lint_design(tree, build, verilator="verilator", slang="slang"):
     waivers = ["lint/verilator.vlt"] if (tree / "lint" / "verilator.vlt").exists() else []
     commands = [
         [verilator, "--lint-only", "--quiet-stats", "-Wno-fatal", *waivers,
-         "-f", f"rtl/{build}.f", "--top-module", "dem_top"],
-        [slang, "-q", "--std", "1364-2005", "-f", f"rtl/{build}.f", "--top", "dem_top"],
+         "-f", f"rtl/{build}.f", "--top-module", TOPS[build]],
+        [slang, "-q", "--std", "1364-2005", "-f", f"rtl/{build}.f", "--top", TOPS[build]],
     ]
     for command in commands:
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
