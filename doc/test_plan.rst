@@ -330,7 +330,9 @@ every result itself. The model has a self-test of cases worked by hand from
 the specification (``make sfu-model-sim-full`` and the narrow, Verilator
 variants), and the meter pipeline, the hardest unit, has a testbench of its
 own against an independent implementation of the meter arithmetic
-(``make tb-sfu-mtr``).
+(``make tb-sfu-mtr``). It also aims refills one token unit below, at and
+above the burst, and tokens one unit below, at and above a packet's need,
+in both buckets and both color modes.
 
 Tests run at full size, or at the narrow timestamp size (16-bit timestamp,
 1,024 meters, a REFRESH every 8 cycles) where refresh, wrap and starvation
@@ -350,7 +352,9 @@ random state. The seeds are in ``dv/tests/cases/sfu_seeds.txt`` and
      - Constrained-random phases of packets (hot, recent or random
        indices, lengths, pre-colors, idle gaps) and software operations
        (every opcode, with and without clear and fill, illegal opcodes and
-       arguments), AXI pacing, the pipeline head on, resets in mid-traffic
+       arguments), AXI pacing, the pipeline head on, resets in
+       mid-traffic, and counters written just below a carry out of the low
+       field, bit 31 or bit 63, with packets sent across it
    * - ``rate_same``, ``rate_d2`` to ``rate_d7``, ``rate_pair``,
        ``rate_random``
      - 200,000 packets, one every cycle, on one index (distance 1), on d

@@ -112,13 +112,94 @@ endclass
 // pacing, the pipeline head on and resets at random points in mid-traffic
 class dem_sfu_test_random extends dem_sfu_traffic_test;
   dem_sfu_op_gen ops;
-  int unsigned   hot_ctr[$];
-  int unsigned   hot_mtr[$];
+  sfu_rng carry_rng;
+  int unsigned hot_ctr[$];
+  int unsigned hot_mtr[$];
+  int unsigned carry_percent;
+  int unsigned carries;
 
   function new();
     super.new("random");
     max_cycles = 3_000_000;
   endfunction
+
+  // A count a few units below a carry out of the counter's low field, out of
+  // bit 31 or out of bit 63
+  function bit [63:0] near_carry(int unsigned below);
+    bit [63:0] value;
+    case (carry_rng.below(
+        3
+    ))
+      0: value = carry_rng.next() << SFU_LENGTH_BITS;
+      1: value = 64'h1_0000_0000;
+      default: value = 64'h0;
+    endcase
+    return value - 64'(below);
+  endfunction
+
+  // Counter written just below a carry, then packets across it and a read.
+  // The packets wait for the write's completion, so that they come after it.
+  // A reset, or no completion within a phase, ends the step without them, to
+  // keep a lost completion from hanging the test.
+  task automatic carry_step(int unsigned patience);
+    sfu_desc_t d;
+    sfu_cpl_t cpl;
+    sfu_pkt_t p;
+    bit [1:0] resp;
+    bit ok;
+    int unsigned counter;
+    int unsigned short_by;
+
+    counter = hot_ctr[carry_rng.below(hot_ctr.size())];
+    short_by = carry_rng.range(1, 4);
+    d = sfu_make_desc(SFU_OP_CTR_WRITE, counter);
+    d.packets = near_carry(short_by);
+    d.bytes = near_carry(carry_rng.range(1, 64));
+    d.tag = env.sw.new_tag();
+    env.poller.want(d.tag);
+    env.ring(d, resp);
+    if (resp != AXI_OKAY) return;
+    ok = 1'b0;
+    fork
+      env.wait_completion(d.tag, cpl, ok);
+      env.wait_cycles(patience);
+    join_any
+    disable fork;
+    if (!ok) return;
+
+    repeat (carry_rng.range(
+        short_by, 6
+    )) begin
+      p = env.gen.draw_packet();
+      p.ctr_en = 1'b1;
+      p.ctr_index = sfu_ctr_index_t'(counter);
+      env.send(p);
+    end
+    env.wait_sent();
+
+    d = sfu_make_desc(SFU_OP_CTR_READ, counter);
+    d.tag = env.sw.new_tag();
+    env.ring(d, resp);
+    carries++;
+  endtask
+
+  // Operations of ops, now and then a carry step in their place
+  task automatic random_ops(int unsigned patience);
+    sfu_desc_t d;
+    bit [1:0] resp;
+    ops_busy = 1'b1;
+    while (!ops_stop) begin
+      if (carry_rng.percent(carry_percent)) begin
+        carry_step(patience);
+      end else begin
+        d = ops.next();
+        d.tag = env.sw.new_tag();
+        env.ring(d, resp);
+      end
+      env.wait_cycles(env.rng.below(op_gap + 1));
+    end
+    ops_busy = 1'b0;
+  endtask
 
   // New knobs for the generators, pacing and head
   function void new_phase();
@@ -157,6 +238,7 @@ class dem_sfu_test_random extends dem_sfu_traffic_test;
     phases = arg("PHASES", 8);
     resets = arg("RESETS", 2);
     phase_cycles = arg("PHASE_CYCLES", 12_000);
+    carry_percent = arg("CARRY_PERCENT", 4);
     pick_indices(8, SFU_COUNTERS, hot_ctr);
     pick_indices(8, SFU_METERS, hot_mtr);
     env.gen.hot_ctr = hot_ctr;
@@ -164,6 +246,8 @@ class dem_sfu_test_random extends dem_sfu_traffic_test;
     ops = new(env.rng.split(20));
     ops.hot_ctr = hot_ctr;
     ops.hot_mtr = hot_mtr;
+    carry_rng = env.rng.split(21);
+    carries = 0;
     while (reset_phase.size() < resets && reset_phase.size() < phases - 1) begin
       reset_phase[env.rng.range(1, phases-1)] = 1'b1;
     end
@@ -173,7 +257,7 @@ class dem_sfu_test_random extends dem_sfu_traffic_test;
     for (int unsigned phase = 0; phase < phases; phase++) begin
       new_phase();
       fork
-        op_traffic(ops, 1 << 30);
+        random_ops(phase_cycles);
         begin
           if (reset_phase.exists(phase)) begin
             env.wait_cycles(env.rng.range(100, phase_cycles / 2));
@@ -198,7 +282,7 @@ class dem_sfu_test_random extends dem_sfu_traffic_test;
     read_back(hot_ctr, hot_mtr);
     $display("random: %0d phases, %0d packets, %0d doorbells, %0d refused, %0d REFRESHes, %s",
              phases, env.mon.accepted, env.sw.doorbells, env.sw.refused, env.mon.refreshes,
-             $sformatf("%0d slot requests", env.mon.requests));
+             $sformatf("%0d slot requests, %0d carry steps", env.mon.requests, carries));
   endtask
 endclass
 

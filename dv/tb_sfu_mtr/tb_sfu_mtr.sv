@@ -30,6 +30,12 @@ module tb_sfu_mtr;
   localparam integer PHASE_CONFIG = 2;
   localparam integer PHASE_GAP = 3;
   localparam integer PHASE_IDLE = 4;
+  localparam integer PHASE_EDGE = 5;
+
+  // Boundary cases taken in turn by PHASE_EDGE, and the sequences of each
+  // phase
+  localparam integer EDGE_CASES = 24;
+  localparam integer EDGE_SEQUENCES = 6;
 
   // Clock and reset
   // Reset is asserted just after time 0, so the unit's asynchronous reset
@@ -105,6 +111,24 @@ module tb_sfu_mtr;
 
   expect_t expect_queue[$];
 
+  // Slot planned by a boundary phase
+  typedef struct packed {
+    logic [SFU_MTR_OP_BITS-1:0] op;
+    int meter;
+    num_t length;
+    logic [SFU_COLOR_BITS-1:0] color;
+    logic fill;
+    num_t cir;
+    num_t pir;
+    num_t cbs;
+    num_t pbs;
+    logic enable;
+    logic aware;
+  } plan_t;
+
+  plan_t plan_queue[$];
+  integer edge_case = 0;
+
   // Run state
   longint falls = 0;
   longint slots = 0;
@@ -141,6 +165,11 @@ module tb_sfu_mtr;
   integer wraps = 0;
   integer jumps = 0;
   integer resets = 0;
+
+  // Refills against the burst and refilled tokens against the need, within
+  // one token unit: [bucket (0 committed, 1 peak)][offset + 1][color-aware]
+  integer burst_edge[2][3][2];
+  integer need_edge[2][3][2];
 
   // Random draws
   function automatic longint unsigned draw64();
@@ -248,6 +277,54 @@ module tb_sfu_mtr;
     if (model_tc[meter] + gain_c > (cbs << F)) capped++;
   endfunction
 
+  // Counts a slot whose refill or decision lands within one token unit of a
+  // boundary, where the compare decides rather than the sign of the
+  // difference
+  function automatic void note_edges(logic [SFU_MTR_OP_BITS-1:0] op, int meter, num_t now,
+                                     num_t length, logic [SFU_COLOR_BITS-1:0] color);
+    num_t elapsed;
+    num_t need;
+    num_t gain[2];
+    num_t tokens[2];
+    num_t burst[2];
+    num_t refilled[2];
+    bit aware;
+    bit shown[2];
+
+    elapsed = (now + TS_SPAN - model_ts[meter]) % TS_SPAN;
+    gain[0] = model_cir[meter] * elapsed;
+    gain[1] = model_pir[meter] * elapsed;
+    tokens[0] = model_tc[meter];
+    tokens[1] = model_tp[meter];
+    burst[0] = model_cbs[meter] << F;
+    burst[1] = model_pbs[meter] << F;
+    aware = model_aware[meter];
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      refilled[bucket] = min_of(tokens[bucket] + gain[bucket], burst[bucket]);
+      for (int offset = 0; offset < 3; offset++) begin
+        if (gain[bucket] < burst[bucket] &&
+            tokens[bucket] + gain[bucket] + 1 == burst[bucket] + num_t'(offset)) begin
+          burst_edge[bucket][offset][aware]++;
+        end
+      end
+    end
+
+    // The committed bucket shows only when the peak one passes and the
+    // pre-color leaves it the decision
+    if (op != SFU_MTR_OP_PACKET || !model_enable[meter]) return;
+    need = length << F;
+    shown[1] = need <= burst[1] && !(aware && color >= SFU_RED);
+    shown[0] = shown[1] && refilled[1] >= need && need <= burst[0] && !(aware && color != SFU_GREEN);
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        if (shown[bucket] && gain[bucket] < need &&
+            refilled[bucket] + 1 == need + num_t'(offset)) begin
+          need_edge[bucket][offset][aware]++;
+        end
+      end
+    end
+  endfunction
+
   // One slot applied to the model, in slot order
   function automatic expect_t model_apply(
       logic [SFU_MTR_OP_BITS-1:0] op, int meter, num_t length, logic [SFU_COLOR_BITS-1:0] color,
@@ -261,6 +338,9 @@ module tb_sfu_mtr;
     result = '0;
     result.op = op;
     result.index = meter[SFU_MTR_INDEX_BITS-1:0];
+    if (op == SFU_MTR_OP_PACKET || op == SFU_MTR_OP_READ || op == SFU_MTR_OP_REFRESH) begin
+      note_edges(op, meter, now, length, color);
+    end
     case (op)
       SFU_MTR_OP_PACKET: begin
         refill(meter, now, model_cir[meter], model_pir[meter], model_cbs[meter], model_pbs[meter],
@@ -456,8 +536,146 @@ module tb_sfu_mtr;
     end
   endtask
 
+  // Slot of a plan, its unused fields zero
+  function automatic plan_t plan_slot(logic [SFU_MTR_OP_BITS-1:0] op, int meter, num_t length,
+                                      logic [SFU_COLOR_BITS-1:0] color);
+    plan_t slot;
+    slot = '0;
+    slot.op = op;
+    slot.meter = meter;
+    slot.length = length;
+    slot.color = color;
+    return slot;
+  endfunction
+
+  function automatic void plan_none(int count);
+    repeat (count) plan_queue.push_back(plan_slot(SFU_MTR_OP_NONE, 0, 0, SFU_GREEN));
+  endfunction
+
+  // One boundary sequence on a meter: a SET that fills both buckets, a green
+  // packet of L bytes, and G cycles later a slot whose refill of the aimed
+  // bucket is W * 2^F + offset token units. With W = L the refill lands at
+  // the burst plus offset. With W < L it leaves a whole byte count plus
+  // offset, and a packet of that many bytes meets it. The case number picks
+  // the bucket, color mode, boundary and offset.
+  function automatic bit plan_edge(int which);
+    bit peak;
+    bit aware;
+    bit on_need;
+    int offset;
+    int gap;
+    int meter;
+    num_t length_limit;
+    num_t whole_limit;
+    num_t taken;
+    num_t whole;
+    num_t gain;
+    num_t rate;
+    num_t burst;
+    num_t upper;
+    bit found;
+    plan_t slot;
+    logic [SFU_MTR_OP_BITS-1:0] last_op;
+    num_t last_length;
+    logic [SFU_COLOR_BITS-1:0] last_color;
+
+    peak = which[0];
+    aware = which[1];
+    on_need = which[2];
+    offset = (which / 8) % 3 - 1;
+    length_limit = min_of(LENGTH_MAX, BURST_LIMIT - 1);
+
+    // Length, refill and gap that a rate can give
+    found = 1'b0;
+    for (int attempt = 0; attempt < 64 && !found; attempt++) begin
+      gap = chance(40) ? 1 : 1 + int'($urandom % 12);
+      if (offset != 0 && gap % 2 == 0) gap--;
+      whole_limit = (RATE_MAX * num_t'(gap) + 1) >> F;
+      if (on_need) begin
+        whole = num_t'(draw_below(longint'(min_of(whole_limit, length_limit - 1)) + 1));
+        taken = whole + 1 + num_t'(draw_below(longint'(length_limit - whole)));
+      end else begin
+        if (whole_limit == 0) continue;
+        whole = 1 + num_t'(draw_below(longint'(min_of(whole_limit, length_limit))));
+        taken = whole;
+      end
+      if (whole == 0 && offset < 0) continue;
+      gain = whole << F;
+      if (offset > 0) gain = gain + 1;
+      if (offset < 0) gain = gain - 1;
+      if (gain % num_t'(gap) != 0) continue;
+      rate = gain / num_t'(gap);
+      if (rate > RATE_MAX) continue;
+      found = 1'b1;
+    end
+    if (!found) return 1'b0;
+
+    // Burst of the aimed bucket. A packet that meets the committed bucket's
+    // tokens must pass the peak one, so its burst is larger.
+    if (on_need) begin
+      upper = min_of(LENGTH_MAX + taken - whole, peak ? BURST_LIMIT : BURST_LIMIT - 1);
+    end else begin
+      upper = min_of(BURST_LIMIT, taken + (chance(50) ? 64 : BURST_LIMIT));
+    end
+    burst = taken + num_t'(draw_below(longint'(upper - taken) + 1));
+
+    meter = pool_index[$urandom%POOL];
+    slot = plan_slot(SFU_MTR_OP_SET, meter, 0, SFU_GREEN);
+    slot.fill = 1'b1;
+    slot.enable = 1'b1;
+    slot.aware = aware;
+    if (peak) begin
+      slot.pir = rate;
+      slot.pbs = burst;
+      slot.cir = chance(50) ? rate : num_t'(draw_below(longint'(rate) + 1));
+      slot.cbs = draw_burst();
+    end else begin
+      slot.cir = rate;
+      slot.cbs = burst;
+      slot.pir = rate + num_t'(draw_below(longint'(RATE_MAX - rate) + 1));
+      if (on_need) slot.pbs = burst + 1 + num_t'(draw_below(longint'(BURST_LIMIT - burst)));
+      else slot.pbs = taken + num_t'(draw_below(longint'(BURST_LIMIT - taken) + 1));
+    end
+    plan_queue.push_back(slot);
+    plan_none(int'($urandom % 8));
+
+    plan_queue.push_back(
+        plan_slot(SFU_MTR_OP_PACKET, meter, taken, aware ? SFU_GREEN : SFU_COLOR_BITS'($urandom)));
+    plan_none(gap - 1);
+
+    // The aimed slot, then a READ of what it left
+    last_color = SFU_COLOR_BITS'($urandom);
+    if (on_need) begin
+      last_op = SFU_MTR_OP_PACKET;
+      last_length = burst - taken + whole;
+      if (aware) last_color = (peak && chance(30)) ? SFU_YELLOW : SFU_GREEN;
+    end else begin
+      last_op = chance(50) ? SFU_MTR_OP_READ : chance(50) ? SFU_MTR_OP_PACKET : SFU_MTR_OP_REFRESH;
+      last_length = draw_length();
+    end
+    plan_queue.push_back(plan_slot(last_op, meter, last_length, last_color));
+    plan_none(int'($urandom % 8));
+    plan_queue.push_back(plan_slot(SFU_MTR_OP_READ, meter, 0, SFU_GREEN));
+    return 1'b1;
+  endfunction
+
   task automatic next_phase();
     int weight;
+
+    // Now and then boundary sequences between two phases
+    if (phase != PHASE_EDGE && chance(15)) begin
+      plan_queue.delete();
+      repeat (EDGE_SEQUENCES) begin
+        void'(plan_edge(edge_case));
+        edge_case = (edge_case + 1) % EDGE_CASES;
+      end
+      if (plan_queue.size() > 0) begin
+        phase = PHASE_EDGE;
+        phase_left = plan_queue.size();
+        return;
+      end
+    end
+
     weight = $urandom % 100;
     phase = (weight < 35) ? PHASE_HOT : (weight < 50) ? PHASE_SPREAD :
         (weight < 70) ? PHASE_CONFIG : (weight < 90) ? PHASE_GAP : PHASE_IDLE;
@@ -525,6 +743,7 @@ module tb_sfu_mtr;
     bit busy;
     longint distance;
     expect_t result;
+    plan_t planned;
 
     if (phase_left == 0) next_phase();
     phase_left--;
@@ -576,6 +795,22 @@ module tb_sfu_mtr;
     aware = chance(40);
     now = num_t'(stamp) % TS_SPAN;
 
+    // Planned slot of a boundary phase
+    if (phase == PHASE_EDGE) begin
+      planned = plan_queue.pop_front();
+      op = planned.op;
+      meter = planned.meter;
+      length = planned.length;
+      color = planned.color;
+      fill = planned.fill;
+      cir = planned.cir;
+      pir = planned.pir;
+      cbs = planned.cbs;
+      pbs = planned.pbs;
+      enable = planned.enable;
+      aware = planned.aware;
+    end
+
     // Coverage of distances and wraps
     if (op != SFU_MTR_OP_NONE) begin
       if (last_slot[meter] >= 0) begin
@@ -618,6 +853,7 @@ module tb_sfu_mtr;
     int reset_at;
     reset_at = may_reset ? int'(draw_below(longint'(traffic_slots))) : -1;
     pick_pool();
+    plan_queue.delete();
     phase = PHASE_CONFIG;
     phase_left = 200;
     hot_count = 3;
@@ -647,11 +883,21 @@ module tb_sfu_mtr;
   endtask
 
   initial begin
+    string edge_name;
+
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("SLOTS=%d", traffic_slots)) traffic_slots = DEFAULT_SLOTS;
     void'($urandom(seed));
     for (int distance = 1; distance <= 8; distance++) distance_count[distance] = 0;
     for (int index = 0; index < 3; index++) color_count[index] = 0;
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        for (int mode = 0; mode < 2; mode++) begin
+          burst_edge[bucket][offset][mode] = 0;
+          need_edge[bucket][offset][mode]  = 0;
+        end
+      end
+    end
     $display("tb_sfu_mtr: %0d meters, T %0d, F %0d, seed %0d, %0d slots per epoch", METERS, T, F,
              seed, traffic_slots);
 
@@ -682,6 +928,20 @@ module tb_sfu_mtr;
     check_goal("SET refill", set_refill, 3);
     check_goal("SET below tokens", set_lowered, 3);
     check_goal("refill at burst", capped, 10);
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        for (int mode = 0; mode < 2; mode++) begin
+          edge_name = $sformatf(
+              "%s, offset %0d, %s",
+              bucket == 1 ? "peak" : "committed",
+              offset - 1,
+              mode == 1 ? "color-aware" : "color-blind"
+          );
+          check_goal({"refill at burst ", edge_name}, burst_edge[bucket][offset][mode], 3);
+          check_goal({"tokens at need ", edge_name}, need_edge[bucket][offset][mode], 3);
+        end
+      end
+    end
     // Only at sizes where one refill can reach that far
     if (RATE_MAX * (TS_SPAN - 1) > (BURST_LIMIT << F)) begin
       check_goal("product past largest burst", over_burst, 3);
