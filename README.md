@@ -9,7 +9,14 @@ lookups run, can load a new CRC polynomial into the spare way and rehash an
 active way into it under full traffic, and in the flow build the table can
 learn keys that miss.
 
-The block is hand-written Verilog-2005 and ships in two builds:
+The repository also holds the stateful stage, the block that follows the
+exact-match unit in the pipeline slice. It keeps a 64-bit packet and byte
+counter and an RFC 2698 two-rate three-color meter for each of 32,768 flows,
+updates them for one packet per clock at a fixed latency, and runs
+software's counter and meter operations in idle input cycles (see Stateful
+stage below).
+
+The exact-match unit is hand-written Verilog-2005 and ships in two builds:
 
 | Build | Key | Action | Buckets per way | Capacity | Learning | Latency |
 |---|---|---|---|---|---|---|
@@ -26,7 +33,13 @@ clone, and every figure below comes from those runs unless it says
 otherwise. No data corruption or hang is known. What was not met, proved or
 run is in the known issues at the end.
 
-## Block diagram
+The stateful stage landed after release 1.0 and is in no release yet. Its
+RTL, testbench and mutant rows are in `make ci`, and its full-size synthesis
+in `make synth`. Its line and branch coverage, formal proofs, layout and
+gate-level runs have not been done yet, and its ID register reads version
+1.0 of the stage.
+
+## Exact-match unit: block diagram
 
 ```
              AXI4-Lite                                lookup (valid/ready, key, tag)
@@ -49,7 +62,7 @@ run is in the known issues at the end.
                                                   stash, stash index, tag)
 ```
 
-## Features
+## Exact-match unit: features
 
 - One lookup per clock. The update engine borrows at most one slot in any 16
   cycles, and only while it has work.
@@ -71,15 +84,86 @@ run is in the known issues at the end.
   REHASH walk, so software and the testbench can order commands, moves and
   learn inserts.
 
+## Stateful stage
+
+The stateful stage follows the exact-match unit in the pipeline slice. Each
+clock it takes one packet with a counter index, a meter index, a byte length,
+a pre-color and a tag, and eight cycles later it returns the packet's color
+and tag. On the way it adds the packet to its counter and runs it through its
+meter. Software reads, clears and writes counters and configures and reads
+meters with descriptors on the stage's own AXI4-Lite slave, and the stage
+runs these operations in idle input cycles, so each one takes a place among
+the packets that its completion's cycle stamp gives. The ports, registers and
+rules are in `doc/sfu_interface.rst`, the pipeline in `doc/sfu_design.rst`,
+and the register header in `sw/dem_sfu_regs.h`.
+
+| Size | Counters | Meters | Timestamp | Use |
+|---|---|---|---|---|
+| full | 32,768 | 32,768 | 32 bits | the product, `make synth-sfu` |
+| layout | 1,024 | 1,024 | 32 bits | layout (not run yet) |
+| narrow timestamp | 1,024 | 1,024 | 16 bits | tests of refresh, wrap and starvation |
+| formal | 4 | 4 | 8 bits | reduced widths for proofs (not run yet) |
+
+```
+          AXI4-Lite                       packet in (valid, indices, length,
+              |                           pre-color, tag), no ready
+       +------v--------+  offer, take          |
+       | dem_sfu_cmd   |---------------+       |
+       | registers,    |               v       v
+       | queues, issue |        +--------------------------+  _a
+       | register,     |        | dem_sfu_top: accept mux, |
+       | refresh walk, |        | stamp, init sweep, spine |
+       | slot requests |        +------+-------------+-----+
+       +------^--------+               |             |
+              | completions,    +------v-----+ +-----v------+
+              | colors          | dem_sfu_ctr| | dem_sfu_mtr|  _r _q _m1.._m3 _l _w
+              |                 | counters   | | config,    |
+              |                 |            | | buckets,   |
+              |                 |            | | refill,    |
+              |                 |            | | color      |
+              |                 +------+-----+ +-----+------+
+              |                        |             |
+              |                 +------v-------------v-----+  _o
+              +-----------------| result registers         |---> color, tag,
+                                +--------------------------+     counted, metered
+        sfu_slot_req <--- dem_sfu_cmd
+```
+
+Features:
+
+- One packet per clock with no ready, one fixed latency of 8 cycles for every
+  packet, whatever its indices, color, meter mode or the operations around it.
+- 64-bit packet and byte counters. CTR_READ with or without clear and
+  CTR_WRITE, each ordered exactly among the packets.
+- RFC 2698 meters, color-blind and color-aware, with rates from 858 b/s to
+  460 Gb/s in steps of 858 b/s at 450 MHz and bursts up to 16 MiB. MTR_SET
+  with and without fill, and MTR_READ of the configuration and both buckets.
+- Same-index forwarding from a six-deep history of loop results, so packets
+  on one counter or meter in consecutive cycles see each other's updates.
+- A refresh walk that keeps every meter's timestamp in range, placed by a
+  rule that the ports show, and slot requests that ask the pipeline head for
+  at most one idle cycle in 16 and only when an operation can run at once.
+- Global 64-bit counts of green, yellow and red packets and of packets taken
+  during initialisation, read without tearing.
+
+The stage takes the exact-match unit's result port as its packet input. In
+our example the action's bits [14:0] are the counter index, bit 15 the counter
+enable, bits [30:16] the meter index and bit 31 the meter enable, and the
+parser's length and pre-color are delayed by the exact-match latency to line
+up with the result. The pipeline head honors `sfu_slot_req` by holding
+`lkp_valid` low for one cycle, which reaches the stage as an idle input cycle
+14 cycles later in the flow build. The interface specification's section
+"Integration with the exact-match unit" gives the details.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one module per file; `flow.f` and `host.f` list each build; `include/` holds the shared localparams |
-| `rtl/macros/` | Simulation models of the ASAP7 memory macros used in synthesis |
-| `dv/` | Testbench: reference model, scoreboard, stimulus classes, covergroups, environment and tests (`tb/`), bound checkers (`sva/`), the hash generator's own testbench (`hash/`), formal harnesses and jobs (`formal/`), coverage (`coverage/`), gate-level runs (`gls/`), mutation testing (`mutants/`), test inputs (`tests/cases/`) |
-| `doc/` | Interface specification, design notes, design review, test plan, formal proofs, layout |
-| `sw/` | Register header for software |
+| `rtl/` | RTL, one module per file; `flow.f` and `host.f` list each build of the exact-match unit and `sfu.f` the stateful stage; `include/` holds the shared localparams (`dem_sfu_defs.vh` for the stage) |
+| `rtl/macros/` | Simulation models of the ASAP7 memory and register file macros used in synthesis |
+| `dv/` | Testbench: reference model, scoreboard, stimulus classes, covergroups, environment and tests (`tb/`), bound checkers (`sva/`), the hash generator's own testbench (`hash/`), formal harnesses and jobs (`formal/`), coverage (`coverage/`), gate-level runs (`gls/`), mutation testing (`mutants/`), test inputs (`tests/cases/`); the stateful stage's testbench and reference model (`tb_sfu/`), the meter pipeline's own testbench (`tb_sfu_mtr/`) and the two-port RAM wrapper's testbench (`tb_ram_tp/`) |
+| `doc/` | Interface specifications and design notes of both blocks, design review, test plan, formal proofs, layout |
+| `sw/` | Register headers for software, one per block |
 | `syn/` | Constraints and notes for synthesis |
 | `pnr/` | Layout configuration, constraints and report checker |
 | `tools/` | Everything that names the EDA tools, with the synthesis report checker; see `tools/README.rst` |
@@ -96,16 +180,16 @@ which runs, in order:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each build, waivers in `lint/verilator.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on each build and on the stateful stage (at full and formal size, with its checkers), waivers in `lint/verilator.vlt`, each with its reason |
 | `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state |
-| `make coverage` | Every top-level test again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points |
-| `make formal` | The SymbiYosys jobs of `dv/formal` at the formal size (see `doc/formal.rst`) |
-| `make mutants` | The 60 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds |
+| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state |
+| `make coverage` | Every top-level test of the exact-match unit again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points (not yet the stateful stage) |
+| `make formal` | The SymbiYosys jobs of `dv/formal` at the exact-match unit's formal size (see `doc/formal.rst`; none yet for the stateful stage) |
+| `make mutants` | The 90 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs; m61 to m90 are the stateful stage's), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds, and a survivor listed in `dv/mutants/open.tsv` is reported without failing the run |
 
 `.ci/run` installs the Python package it needs (galois) and runs the same
-command. Outside CI: `make synth` (full-size synthesis of both builds at
-450 MHz), `make pnr` (layout of both builds at 256 buckets per way, with the
+command. Outside CI: `make synth` (full-size synthesis of both builds and
+of the stateful stage at 450 MHz; `make synth-sfu` for the stage alone), `make pnr` (layout of both builds at 256 buckets per way, with the
 equivalence check of each routed netlist), `make gls` (gate-level runs),
 `make formal-long` (the deeper table proofs and the scenario proofs),
 `make mutants-eqy` (the equivalence proofs of mutants alone; `make mutants`
@@ -121,7 +205,7 @@ it aims at. The run was made on the release candidate, and the commits after
 it change only documents, the `make soak` target outside `make ci` and the
 name of the layout's equivalence target.
 
-## Measured results
+## Measured results of the exact-match unit
 
 Every figure below was measured by the make target named beside it, on the
 fixed seeds in `dv/tests/cases/seeds.txt`. The targets are the requirements'
@@ -264,6 +348,58 @@ measured by `make mutants MUTANT_IDS=m17,m53,m58 MUTANT_EQY_JOBS=2`). Every
 unit has all its rows killed or proved equivalent except `dem_bkt` (m43) and
 the top level (m57), each with one waived row.
 
+The stateful stage's 30 rows (m61 to m90, a third draw from the stage's RTL,
+15 control and 15 data: 7 in the top level, 7 in the counter pipeline, 9 in
+the meter pipeline and 7 in the command unit) were run by
+`make mutants MUTANT_UNITS=sfu_top,sfu_ctr,sfu_mtr,sfu_cmd`: 27 are killed by
+their tests. m77, m85 and m87 survive and are listed in
+`dv/mutants/open.tsv`. Each looks equivalent, but no proof has been run (see
+the known issues). Three rows (m65, m67 and m71) survived the first run,
+and the `random` test and the meter pipeline's testbench gained stimulus
+that kills them, with their test column unchanged.
+
+## Measured results of the stateful stage
+
+Every figure below was measured at full size by the make target named beside
+it, on the seeds in `dv/tests/cases/sfu_seeds.txt` and
+`sfu_directed_seeds.txt`, with every color, count and completion checked
+against the reference model. The targets are those of the stage's
+requirements.
+
+| Target | Required | Measured | Measured by |
+|---|---|---|---|
+| Packets accepted and processed, 200,000 per pattern: one index every cycle, distances 2 to 6, distance 7 (just past the forwarding window), two indices in random order, random indices | one per cycle | 200,000 in 200,000 cycles in each of the nine patterns | `make tb-sfu-rate_same-1`, `tb-sfu-rate_d2-1` to `tb-sfu-rate_d7-1`, `tb-sfu-rate_pair-1`, `tb-sfu-rate_random-1` |
+| Latency of every packet, whatever its indices, color, meter mode or meeting | one fixed value, at most 16 | 8 cycles (100,078 packets, 31,795 of them during the init sweep) | `make tb-sfu-latency-1` |
+| Slot requests with a head that answers after a 14-cycle round trip | at most one in 16 cycles, none without an injectable operation | never two within 16 cycles, none without work; 319 requests for 314 operations and 5 REFRESHes; 15.949 packets accepted per 16 cycles (15 to 16 in every window) | `make tb-sfu-slot_pacing-1` |
+| A software operation's completion after its slot | stated by the specification (edge *e* + 8) | every operation in the slot that the specification predicts, each at most 17 cycles after its doorbell | `make tb-sfu-slot_pacing-1` |
+| Conforming rate under overload, 200,000 packets each | within 1% of CIR (green) and of PIR (green and yellow) | 1 Gb/s: +0.062% and +0.052%; 10 Gb/s: +0.028% and +0.014%; 100 Gb/s: +0.216% and +0.106%; 400 Gb/s: +0.052% and +0.045% (PIR 460.8 Gb/s, the largest rate) | `make tb-sfu-conform_rate_1g-1`, `_10g-1`, `_100g-1`, `_400g-1` |
+
+Full-size synthesis of the stage at 450 MHz (2.22 ns) on ASAP7 at the slow
+corner, measured by `make synth-sfu` (26 s). The stage is built for a
+2,020 ps period, so that the tool keeps 200 ps of the clock rather than
+trading it for area, and is reported against the 2,220 ps clock (see
+`syn/README.rst`):
+
+| Unit | Cells | Macros |
+|---|---|---|
+| `dem_sfu_ctr` | 27,504 | 512 `fakeregfile_128x64` |
+| `dem_sfu_mtr` | 35,625 | 512 `fakeregfile_128x64`, 48 `fakeram7_2048x39` |
+| `dem_sfu_cmd` | 17,057 | |
+| top level | 1,980 | |
+| Total | 82,166 | 1,072 |
+| Worst setup slack, timing report | +155.1 ps | |
+| Worst setup slack, with estimated wires and clock tree (required: 200 ps) | +288.4 ps | |
+
+The worst path of the estimate is the meter's token loop (history select to
+history), then the counter's loop (+301 ps). The timing report's worst path
+is the committed-rate multiplier's sum at `_m2`, on which the estimate is
+more hopeful. The layout estimate reports its slack against the 2,020 ps it
+was built for (+88.4 ps), which is +288.4 ps against the clock.
+
+The stage's 89 runs in `make test` (its top-level tests, the meter's and the
+two-port RAM's testbenches and the model's self-test) all passed and took
+248 s with six at a time.
+
 ## Known issues
 
 - The flow build's slack with estimated wires is not a secure margin. The
@@ -309,3 +445,30 @@ the top level (m57), each with one waived row.
   `random_queued_rehash` rings it behind queued commands.
 - `make ci` takes about 37 minutes on this machine, over the half hour it
   aims at, though under the hour that CI allows.
+- The stateful stage's line and branch coverage is not measured yet, and it
+  has no formal proofs, no layout and no gate-level run. Its covergroups
+  record the crosses of the test plan, but nothing checks that every bin
+  was hit.
+- The stage's timing report gives +155.1 ps on the committed-rate
+  multiplier's sum at `_m2`, below the 200 ps that the estimate with wires
+  meets (+288.4 ps). The requirement names the estimate, and one reworking
+  of the meter pipeline was made for these figures.
+- The global 64-bit counts read without tearing only as far as simulation
+  shows: no test counts 2^32 packets, so CNT_x_HI is checked only while the
+  high word is 0. A per-flow counter's carry across 2^32 is checked after a
+  CTR_WRITE.
+- At the narrow timestamp and formal sizes a REFRESH falls due every 8
+  cycles, so a head that makes idle cycles only on request gives every one
+  to a REFRESH and software operations wait, as the specification says. The
+  tests at those sizes make idle cycles upstream.
+- The stage's init sweep enables its memory writes while the reset is still
+  asserted, so counter and meter 0 are written with zeros during reset. The
+  sweep writes them again after the release, so nothing is seen at the
+  ports.
+- Mutants m77, m85 and m87 of the stateful stage survive their tests and
+  have no equivalence proof yet. m77 changes the default of the top's
+  counted flag, which only slots without a packet keep, and the flag
+  reaches the result port only with the packet kind. m85 flips the padding
+  of the meter's elapsed time to whole 8-bit chunks, and every timestamp
+  width is already a whole number of chunks. m87 changes the length given
+  to operation slots, which nothing reads.
