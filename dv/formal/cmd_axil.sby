@@ -19,6 +19,7 @@ prep -top dem_cmd_axil_formal
 
 [files]
 include/dem_defs.vh ../../rtl/include/dem_defs.vh
+include/dem_axil.vh ../../rtl/include/dem_axil.vh
 include/flow/dem_build.vh ../../rtl/include/flow/dem_build.vh
 ../../rtl/dem_cmd_axil.v
 dem_cmd_axil_formal.sv

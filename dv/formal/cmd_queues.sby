@@ -21,6 +21,7 @@ prep -top dem_cmd_queues_formal
 
 [files]
 include/dem_defs.vh ../../rtl/include/dem_defs.vh
+include/dem_axil.vh ../../rtl/include/dem_axil.vh
 include/flow/dem_build.vh ../../rtl/include/flow/dem_build.vh
 ../../rtl/dem_fifo.v
 ../../rtl/dem_cmd_axil.v

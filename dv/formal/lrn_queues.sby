@@ -22,6 +22,7 @@ prep -top dem_lrn_queues_formal
 
 [files]
 include/dem_defs.vh ../../rtl/include/dem_defs.vh
+include/dem_axil.vh ../../rtl/include/dem_axil.vh
 include/flow/dem_build.vh ../../rtl/include/flow/dem_build.vh
 ../../rtl/dem_fifo.v
 ../../rtl/dem_lrn_cam.v

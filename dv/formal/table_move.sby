@@ -22,6 +22,7 @@ opt_clean
 dem_formal.vh
 ../../rtl/include/flow/dem_build.vh
 ../../rtl/include/dem_defs.vh
+../../rtl/include/dem_axil.vh
 ../../rtl/dem_reset_sync.v
 ../../rtl/dem_ram_sp.v
 ../../rtl/dem_fifo.v

@@ -25,6 +25,7 @@ prep -top dem_upd_progress_formal
 
 [files]
 include/dem_defs.vh ../../rtl/include/dem_defs.vh
+include/dem_axil.vh ../../rtl/include/dem_axil.vh
 include/flow/dem_build.vh ../../rtl/include/flow/dem_build.vh
 ../../rtl/dem_upd_sched.v
 ../../rtl/dem_upd_seq.v
