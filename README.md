@@ -25,15 +25,19 @@ The exact-match unit is hand-written Verilog-2005 and ships in two builds:
 
 ## Release 1.0
 
-This is release 1.0. It has every feature of the interface specification
-(`doc/interface.rst`), and its ID register reads 0x44454D10, version 1.0.
+Release 1.0 is the exact-match unit's. It has every feature of the
+interface specification (`doc/interface.rst`), and its ID register reads
+0x44454D10, version 1.0.
 For the release, `make ci`, `make synth`, `make pnr` (with the equivalence
 check of each routed netlist) and `make gls` were run once more from a clean
 clone, and every figure below comes from those runs unless it says
 otherwise. No data corruption or hang is known. What was not met, proved or
 run is in the known issues at the end.
 
-The stateful stage landed after release 1.0 and is in no release yet. Its
+Since the release, the exact-match unit's RTL has changed only in where its
+AXI4-Lite front end takes its widths from (`rtl/include/dem_axil.vh`, which
+the stateful stage shares), with no change of logic. The stateful stage
+landed after release 1.0 and is in no release yet. Its
 RTL, testbench and mutant rows are in `make ci`, and its full-size synthesis
 in `make synth`. Its line and branch coverage, formal proofs, layout and
 gate-level runs have not been done yet, and its ID register reads version
@@ -135,8 +139,8 @@ Features:
   packet, whatever its indices, color, meter mode or the operations around it.
 - 64-bit packet and byte counters. CTR_READ with or without clear and
   CTR_WRITE, each ordered exactly among the packets.
-- RFC 2698 meters, color-blind and color-aware, with rates from 858 b/s to
-  460 Gb/s in steps of 858 b/s at 450 MHz and bursts up to 16 MiB. MTR_SET
+- RFC 2698 meters, color-blind and color-aware, with rates up to 460 Gb/s
+  in steps of 858 b/s at 450 MHz and bursts up to 16 MiB. MTR_SET
   with and without fill, and MTR_READ of the configuration and both buckets.
 - Same-index forwarding from a six-deep history of loop results, so packets
   on one counter or meter in consecutive cycles see each other's updates.
