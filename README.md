@@ -201,13 +201,13 @@ also runs them) and `make soak` (the random-traffic tests on the extra seeds
 of `dv/tests/cases/soak_seeds.txt`). Which tool runs each step, and its
 version, is in `tools/README.rst`.
 
-`.ci/run` took 2,196 s (37 minutes) for the release, from a clean clone with
-an empty HOME on this team's 8-core machine, and passed: 113 tests, 130
-coverage runs, 12 formal jobs and 60 mutant rows. The CI that last landed
-took 2,258 s. Both are under the hour that CI allows but over the half hour
-it aims at. The run was made on the release candidate, and the commits after
-it change only documents, the `make soak` target outside `make ci` and the
-name of the layout's equivalence target.
+`.ci/run` took 2,428 s (40.5 minutes) with the stateful stage, from a clean
+clone with an empty HOME on this team's 8-core machine, and passed: 202
+tests (113 of the exact-match unit, 89 of the stage), 130 coverage runs, 12
+formal jobs and 90 mutant rows. The run was made on commit fc3a54b, and the
+commits after it change only the README. It is under the hour that CI
+allows but over the half hour it aims at. For release 1.0 alone it took
+2,196 s.
 
 ## Measured results of the exact-match unit
 
@@ -447,8 +447,8 @@ two-port RAM's testbenches and the model's self-test) all passed and took
   full-size memories are synthesized but never placed.
 - The `random` test rings a REHASH only on an idle command queue.
   `random_queued_rehash` rings it behind queued commands.
-- `make ci` takes about 37 minutes on this machine, over the half hour it
-  aims at, though under the hour that CI allows.
+- `make ci` takes about 40 minutes on this machine with the stateful stage,
+  over the half hour it aims at, though under the hour that CI allows.
 - The stateful stage's line and branch coverage is not measured yet, and it
   has no formal proofs, no layout and no gate-level run. Its covergroups
   record the crosses of the test plan, but nothing checks that every bin
