@@ -512,7 +512,7 @@ CPL_POP acts whatever its strobes.
    * - 0x000
      - ID
      - RO
-     - 0x44534610
+     - 0x44534611
      - [31:8] block identifier 0x445346 ("DSF" in ASCII), [7:4] major
        version, [3:0] minor version
    * - 0x004

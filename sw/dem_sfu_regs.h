@@ -92,7 +92,7 @@
 #define DEM_SFU_CNT_RED 2u
 #define DEM_SFU_CNT_INIT 3u
 
-#define DEM_SFU_ID_VALUE 0x44534610u
+#define DEM_SFU_ID_VALUE 0x44534611u
 
 /* Fields: the mask is in place, so a field reads as (reg & MASK) >> SHIFT */
 #define DEM_SFU_FIELD(reg, name) (((reg) & name##_MASK) >> name##_SHIFT)

@@ -130,7 +130,7 @@ package dem_sfu_tb_pkg;
   localparam bit [11:0] SFU_REG_CPL_POP = 12'h23C;
 
   // Read-only values that depend on the size
-  localparam bit [31:0] SFU_ID_VALUE = 32'h4453_4610;
+  localparam bit [31:0] SFU_ID_VALUE = 32'h4453_4611;
   localparam bit [31:0] SFU_BUILD_VALUE = (SFU_REFRESH_EXP << 24) | (SFU_TS_BITS << 16) |
       (SFU_MTR_INDEX_BITS << 8) | SFU_CTR_INDEX_BITS;
   localparam bit [31:0] SFU_GEOMETRY_VALUE = (SFU_CPL_DEPTH << 12) | (SFU_CMD_DEPTH << 8) |

@@ -157,6 +157,6 @@ localparam integer SFU_DESC_INDEX_BITS = 16;
 // Register interface
 localparam [23:0] SFU_ID_BLOCK = 24'h44_5346;
 localparam [3:0] SFU_ID_MAJOR = 4'd1;
-localparam [3:0] SFU_ID_MINOR = 4'd0;
+localparam [3:0] SFU_ID_MINOR = 4'd1;
 localparam [31:0] SFU_ID_VALUE = {SFU_ID_BLOCK, SFU_ID_MAJOR, SFU_ID_MINOR};
 localparam integer SFU_GLOBAL_CNT_BITS = 64;
