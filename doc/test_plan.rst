@@ -409,3 +409,91 @@ the meter mode (blind, aware, disabled, unmetered), the opcode with the
 status, and record a doorbell refused on a full queue, a full completion
 queue and slot requests for each kind of waiting work. The stage's line and
 branch coverage is not measured yet.
+
+Pipeline slice
+--------------
+
+The slice testbench in ``dv/tb_slice`` joins the two blocks as the stage
+specification's section "Integration with the exact-match unit" describes.
+``dem_top`` in the flow build drives ``dem_sfu_top`` from its result port,
+cycle for cycle: ``res_valid`` is ``sfu_in_valid``, ``res_tag`` is
+``sfu_in_tag``, action bits [14:0] and 15 are the counter index and enable,
+and bits [30:16] and 31 the meter index and enable. The parser's length and
+pre-color are registered at the accept edge and delayed by the lookup
+latency to line up with the result. A pipeline head offers a lookup in every
+cycle it can, registers ``sfu_slot_req``, and holds ``lkp_valid`` low in the
+next cycle with its key kept back.
+
+The stage runs at full size. Its 15-bit indices cover the action's fields,
+and the layout size cannot be chosen for the stage alone, because
+``DEM_SIZE_LAYOUT`` shrinks the exact-match unit in the same compile too.
+The 32,768-cycle init sweep costs little, because the flows are inserted
+while it runs, with lookups already flowing (they reach the stage as
+init-time packets).
+
+The testbench reuses both block environments: their AXI masters, pollers,
+models, scoreboards and monitors, and the exact-match key pool and random
+generator. Their own lookup and packet drivers are built but never started.
+So every lookup result and completion of the exact-match unit is checked
+against its model, and every stage result, completion and global count
+against the stage's model, as in the block testbenches. On top of that, a
+slice monitor follows each lookup to the stage and checks the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Against
+   * - Tag, length and pre-color at the stage input, 14 edges after the
+       accept edge
+     - The lookup as the head offered it
+   * - Counter and meter enables and indices at the stage input
+     - The exact-match model's state of the key, the same in every state
+       the lookup can have seen
+   * - ``sfu_out_counted`` and ``sfu_out_tag`` of every stage result, and
+       ``sfu_out_metered`` only where the meter is enabled in the action
+     - The same prediction, with init-time packets never counted
+   * - Every CTR_READ of a flow's counter, under traffic and at the end
+     - The packets and bytes of the lookups that the model predicts as
+       counted on that counter, with stamps below the read's CPL_STAMP and
+       since the last clearing read
+   * - Every held cycle
+     - An idle input cycle at the stage, 15 edges after the edge that
+       registered the request
+   * - Both command queues, read through LEVELS every 16 to 64 cycles
+       while the rate is measured
+     - Never empty
+   * - Lookups accepted per 16 cycles after init (``rate`` only)
+     - At least 15 in every window and overall
+
+The stimulus is 512 flows with distinct counters and 48 shared meters. One
+flow in eight is not counted and one in four is not metered. A flow joins
+the lookup pool only once its INSERT completion has been read, so its
+lookups always hit. Besides the flows, 32 side keys with both enables clear
+are inserted, modified and deleted under traffic, and lookups of absent keys
+miss. Exact-match commands are SEARCH of any key, MODIFY of a flow's action
+bits [63:32], INSERT of a present flow, and INSERT, DELETE and MODIFY of
+side keys. Stage operations come from the stage environment's generator,
+weighted towards reads so that its queue stays full, on the flows' counters
+and meters and on others, with no CTR_WRITE of a flow's counter. Every key
+differs from one base key in its low word only, so a command stages in a
+few writes and both queues stay non-empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``rate``
+     - The traffic above over 200,000 lookups after init, with every check
+   * - ``counters``
+     - The same traffic over 50,000 lookups, with every check but the rate
+       target
+
+Runs are named ``tb-slice-TEST-SEED``, with the seeds in
+``dv/tests/cases/slice_seeds.txt``, and join ``make test``. ``LOOKUPS``,
+``FLOWS`` and ``METERS`` plusargs change the figures. The ``rate`` test is
+listed in ``SLICE_KNOWN_FAIL`` of ``dv/tests/slice.mk``, because with both
+blocks busy a held cycle and a cycle that the update engine takes can fall
+in one window of 16 cycles at the lookup port, which then accepts 14
+lookups.
