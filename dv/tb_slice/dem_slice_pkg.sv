@@ -77,7 +77,6 @@ package dem_slice_pkg;
     dem_key_pool pool;
 
     bit enabled;
-    longint unsigned offered;
     longint unsigned requests;
     longint unsigned holds;
     longint unsigned holds_ready_low;
@@ -109,7 +108,6 @@ package dem_slice_pkg;
       this.rng = rng;
       this.pool = pool;
       enabled = 1'b0;
-      offered = 0;
       requests = 0;
       holds = 0;
       holds_ready_low = 0;
@@ -160,7 +158,6 @@ package dem_slice_pkg;
         parser.length <= length;
         parser.color <= color;
         driven = 1'b1;
-        offered++;
         return;
       end
       drive_idle();
@@ -958,8 +955,8 @@ package dem_slice_pkg;
             head.close_pairs, head.first_pair_held, head.first_pair_ready_low);
       end
       $display(
-          "slice: stage input: %0d idle cycles, %0d REFRESHes; every held cycle reached the stage idle, %0d to %0d cycles after its request",
-          idle_slots, refreshes, mon.round_trip_min, mon.round_trip_max);
+          "slice: stage input: %0d idle cycles, %0d REFRESHes; all %0d held cycles of the run reached the stage idle, %0d to %0d cycles after their requests",
+          idle_slots, refreshes, mon.held_cycles, mon.round_trip_min, mon.round_trip_max);
       $display(
           "slice: command queue empty in %0d of %0d samples (exact-match), %0d of %0d (stage); %0d commands and %0d stage operations rung",
           em_empty, em_samples, stage_empty, stage_samples, em_sent, stage_sent);
