@@ -301,6 +301,24 @@ module dem_sfu_ctr_sva (
         )
     );
 
+  // Slot order: the state at _l is the model's after every earlier slot
+  a_state_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_known[SFU_STAGE_L] |-> ctr_state_l == model_before[SFU_STAGE_L])
+  else
+    $error(
+        "counter %0d: state %h at _l, the model holds %h",
+        $sampled(
+            index_l
+        ),
+        $sampled(
+            ctr_state_l
+        ),
+        $sampled(
+            model_before[SFU_STAGE_L]
+        )
+    );
+
   // Loop arithmetic
   a_loop_add :
   assert property (@(posedge clk) disable iff (!rst_n)

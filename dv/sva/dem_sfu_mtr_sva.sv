@@ -249,6 +249,8 @@ module dem_sfu_mtr_sva (
   logic [SFU_MTR_INDEX_BITS-1:0] slot_index[SFU_STAGE_R:SFU_STAGE_W];
   logic [SFU_TS_BITS-1:0] slot_now[SFU_STAGE_R:SFU_STAGE_W];
   logic [SFU_COLOR_BITS-1:0] slot_color[SFU_STAGE_R:SFU_STAGE_W];
+  logic [SFU_LEN_BITS-1:0] slot_length[SFU_STAGE_R:SFU_STAGE_L];
+  logic [SFU_TS_BITS-1:0] unit_elapsed[SFU_STAGE_M1:SFU_STAGE_L];
   logic [SFU_TS_BITS-1:0] slot_elapsed[SFU_STAGE_R:SFU_STAGE_W];
   logic [LOOP_BITS-1:0] slot_before[SFU_STAGE_R:SFU_STAGE_W];
   step_t slot_step[SFU_STAGE_R:SFU_STAGE_W];
@@ -272,6 +274,8 @@ module dem_sfu_mtr_sva (
     slot_index[SFU_STAGE_R] <= mtr_index_a;
     slot_now[SFU_STAGE_R] <= mtr_now_a;
     slot_color[SFU_STAGE_R] <= mtr_color_a;
+    slot_length[SFU_STAGE_R] <= mtr_length_a;
+    unit_elapsed[SFU_STAGE_M1] <= mtr_elapsed_q;
     slot_elapsed[SFU_STAGE_R] <= elapsed_a;
     slot_before[SFU_STAGE_R] <= before_a;
     slot_step[SFU_STAGE_R] <= step_a;
@@ -282,6 +286,12 @@ module dem_sfu_mtr_sva (
       slot_elapsed[stage] <= slot_elapsed[stage-1];
       slot_before[stage] <= slot_before[stage-1];
       slot_step[stage] <= slot_step[stage-1];
+    end
+    for (int stage = SFU_STAGE_R + 1; stage <= SFU_STAGE_L; stage++) begin
+      slot_length[stage] <= slot_length[stage-1];
+    end
+    for (int stage = SFU_STAGE_M1 + 1; stage <= SFU_STAGE_L; stage++) begin
+      unit_elapsed[stage] <= unit_elapsed[stage-1];
     end
   end
 
@@ -466,6 +476,79 @@ module dem_sfu_mtr_sva (
       mtr_cfg_l[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]
   )))
   else $error("meter %0d: Tp above PBS", $sampled(mtr_index_l));
+
+  // No bucket goes below zero: it leaves the loop at its refill clamped to
+  // the burst, or that less the length for a packet, in unwrapped sums, or
+  // full after MTR_SET. Refills use the unit's own state, configuration and
+  // elapsed time at _l.
+  wide_t cbs_l;
+  wide_t pbs_l;
+  wide_t need_l;
+  wide_t refill_c_l;
+  wide_t refill_p_l;
+  wide_t tc_next_l;
+  wide_t tp_next_l;
+  logic  packet_l;
+  logic  set_l;
+
+  always_comb begin
+    cbs_l = wide_t'(mtr_cfg_l[SFU_CFG_CBS_LSB+:SFU_BURST_BITS]) << SFU_FRAC_BITS;
+    pbs_l = wide_t'(mtr_cfg_l[SFU_CFG_PBS_LSB+:SFU_BURST_BITS]) << SFU_FRAC_BITS;
+    need_l = wide_t'(slot_length[SFU_STAGE_L]) << SFU_FRAC_BITS;
+    refill_c_l = wide_t'(mtr_tc_l) +
+        wide_t'(mtr_cfg_l[SFU_CFG_CIR_LSB+:SFU_RATE_BITS]) * wide_t'(unit_elapsed[SFU_STAGE_L]);
+    refill_p_l = wide_t'(mtr_tp_l) +
+        wide_t'(mtr_cfg_l[SFU_CFG_PIR_LSB+:SFU_RATE_BITS]) * wide_t'(unit_elapsed[SFU_STAGE_L]);
+    if (refill_c_l > cbs_l) refill_c_l = cbs_l;
+    if (refill_p_l > pbs_l) refill_p_l = pbs_l;
+    tc_next_l = wide_t'(mtr_loop_next_l[LOOP_TC_LSB+:SFU_TOKEN_BITS]);
+    tp_next_l = wide_t'(mtr_loop_next_l[LOOP_TP_LSB+:SFU_TOKEN_BITS]);
+  end
+
+  assign packet_l = (op_l == SFU_MTR_OP_PACKET);
+  assign set_l = (op_l == SFU_MTR_OP_SET);
+
+  a_tc_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) touch_l |->
+      (tc_next_l == refill_c_l) || (packet_l && (tc_next_l + need_l == refill_c_l)) ||
+      (set_l && (tc_next_l == cbs_l)))
+  else
+    $error(
+        "meter %0d: Tc leaves the loop at %h, refill %h, need %h",
+        $sampled(
+            mtr_index_l
+        ),
+        $sampled(
+            tc_next_l
+        ),
+        $sampled(
+            refill_c_l
+        ),
+        $sampled(
+            need_l
+        )
+    );
+
+  a_tp_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) touch_l |->
+      (tp_next_l == refill_p_l) || (packet_l && (tp_next_l + need_l == refill_p_l)) ||
+      (set_l && (tp_next_l == pbs_l)))
+  else
+    $error(
+        "meter %0d: Tp leaves the loop at %h, refill %h, need %h",
+        $sampled(
+            mtr_index_l
+        ),
+        $sampled(
+            tp_next_l
+        ),
+        $sampled(
+            refill_p_l
+        ),
+        $sampled(
+            need_l
+        )
+    );
 
   // Results at _w
   a_metered :
