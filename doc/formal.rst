@@ -560,3 +560,172 @@ a lookup across a relocation. These cases are covered by the simulation
 checker in the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
 ``rehash_fill85_dr3``, ``rehash_fill90_dr3``). The AXI4-Lite slave and the
 command unit's own checks are outside these jobs.
+
+Stateful stage
+--------------
+
+The stage's jobs run on its real top level, ``dem_sfu_top``, with the
+counter pipeline, the meter pipeline and both refill multipliers, at the
+formal size of ``dem_sfu_defs.vh``: four counters and four meters, 6-bit
+packet and 8-bit byte counts, 3-bit lengths, an 8-bit timestamp, 4-bit
+rates and 7-bit token counts with two fraction bits, and bursts of up to 16
+bytes. The two state memories and the configuration memory are the RAM
+wrappers' behavioural models. The packet port is free in every cycle, the
+AXI4-Lite port is idle, and reset may be asserted in any cycle after the
+first, which is in reset.
+
+The command unit is replaced by a stand-in with the same ports
+(``dem_sfu_cmd_formal.v``). Once the init sweep is done it may offer any
+operation in any cycle, with any index, tag, clear and fill bits, counts
+and configuration, and it need not hold an offer until it is taken. The
+pipelines therefore see every mix of packets, CTR_READ with and without
+clear, CTR_WRITE, MTR_SET with and without fill, MTR_READ, REFRESH and idle
+cycles on any indices, which covers whatever the command queue and the
+refresh walk can inject. The real unit's queue order, pacing and refresh
+timing are not part of these jobs.
+
+Slot order and token bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``dem_sfu_order_formal`` copies every slot as it enters the two
+units (the ``_a`` registers) and keeps a shadow of every counter, meter
+state, meter timestamp and meter configuration. The init sweep clears a
+shadow entry when it clears the memory word, and each slot steps its own
+entry when it leaves ``_l``, in slot order, from the shadow alone. The
+steps are the specification's arithmetic in wide integers: packet and byte
+adds that wrap at the counter widths, CLEAR and CTR_WRITE, the refill
+clamped to the burst, the RFC 2698 color and debit, and the MTR_SET rule.
+Because the shadow never reads the unit's state, a wrong loop result shows
+up at the next slot on that index, wherever it falls.
+
+Two assumptions restrict the stand-in, each because the real command unit
+never does otherwise:
+
+* Nothing is offered before the init sweep is done. The real unit moves a
+  command to its issue register and ticks the refresh walk only after it.
+* An MTR_SET has CBS and PBS of at most 16 bytes, the largest burst at this
+  size. The real unit answers a larger burst with BADARG without running it
+  (see Argument checks in the stateful stage specification). PIR below CIR
+  is refused too, but the pipelines do not depend on it, so it stays free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness check (at ``_l``, every slot)
+     - Checker in simulation
+   * - The counter state that a slot takes equals the shadow, whether it
+       comes from memory or from the history at any distance
+     - ``a_ctr_order``
+     - ``a_state_order`` against the counter model, and
+       ``a_forward_state``, ``a_result_model``
+   * - The meter's Tc, Tp and enabled flag equal the shadow
+     - ``a_mtr_order``
+     - ``a_state_forwarded``
+   * - The elapsed time is the slot's now less the shadow timestamp
+     - ``a_mtr_elapsed``
+     - ``a_elapsed`` (at ``_q``)
+   * - The configuration is the shadow's, or the slot's own for MTR_SET
+     - ``a_mtr_cfg``
+     - ``a_cfg_order``
+   * - No bucket leaves the loop above its burst
+     - ``a_tc_burst``, ``a_tp_burst``
+     - ``a_tc_bound``, ``a_tp_bound``
+   * - No bucket goes below zero: it leaves the loop at its refill clamped
+       to the burst, or that less the length for a packet, in unwrapped
+       sums, or full after an MTR_SET
+     - ``a_tc_floor``, ``a_tp_floor``
+     - ``a_tc_floor``, ``a_tp_floor``
+
+The token checks take the unit's own state, configuration and elapsed time
+at ``_l``, so they hold for every slot independently of the order proof.
+The simulation checkers keep their model at ``_a`` and carry each slot's
+state before and after its step down the pipeline, while the harness steps
+its shadow at ``_l``. Both follow slot order, so they state the same
+property.
+
+Both jobs are k-induction at depth 12. The order job needs lemmas that tie
+the memories and the loop history to the shadows. Each is asserted, and so
+proved, in the same run:
+
+* The init sweep's run bits are the complement of its done flag, the stamp
+  stays below the last index while it runs, and no slot enters or is in
+  flight until it is done. Reset sets the run bits and clears the flag,
+  and both change on the same edge, while packets get no counter or meter
+  operation and the stand-in offers nothing before the sweep is done.
+* The units' operation and index registers at every stage equal the
+  harness's copies, since both are shifted from the same ``_a`` registers
+  and cleared by the same reset.
+* A slot at stage s carries the low timestamp bits of the stamp less
+  s + 1, because the stamp counts every edge and a reset empties the spine.
+* The slot d stages past ``_l`` (d from 1 to 6) left its loop result in
+  history entry d. Unless a younger slot on the same index has passed
+  ``_l`` since, that entry equals its index's shadow and the shadow
+  timestamp equals the slot's now. This holds because the loop result is
+  the shadow step, which the order property itself states one step
+  earlier, and the history shifts every cycle.
+* Once the sweep is done, every state word equals its shadow, except the
+  one that the slot at ``_w`` is writing. Every configuration word equals
+  its shadow, except while an MTR_SET on it lies between ``_q`` and
+  ``_l``, because MTR_SET writes it at ``_r`` and the shadow takes it at
+  ``_l``. While the sweep runs, every index below the stamp has been
+  cleared since reset in the memories and the shadows alike.
+* Every shadow configuration has bursts of at most 16 bytes, which the
+  sweep and the second assumption keep.
+
+The token job needs only the first three lemmas and one more: every
+configuration word, and the configuration of every MTR_SET in flight, has
+bursts of at most 16 bytes. The registers that carry a slot's read word,
+refill products and differences from ``_r`` to ``_l`` have no lemmas, and
+the depth covers them instead. The order job did not close at depths 4 and
+7 and closes at 12.
+
+To see that the checks can fail, we ran the jobs and two simulation tests
+on copies of the RTL with a planted fault. With the counter's compare
+window cut to five stages, the induction step of the order job fails on
+``a_ctr_order`` and ``fwd_packets`` fails on ``a_state_order``, among
+others. With Tc debited without its shortfall check, the induction step of
+the token job fails on ``a_tc_burst`` and ``a_tc_floor``, and the meter
+testbench fails on ``a_tc_floor``. The base cases passed in both jobs,
+because depth 12 ends before the first slot reaches ``_l``, so neither job
+ended PASS. Neither copy is kept.
+
+Results
+~~~~~~~
+
+Both jobs run in ``make formal``. Each has a cover task from reset, depth
+30, whose events are listed with the first cycle at which they are reached.
+The first slot reaches ``_l`` at cycle 14, after the reset synchronizer,
+the four-cycle sweep and the pipeline. Times were measured on the shared
+machine with the two jobs side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+     - Kind
+     - Events reached (cycle)
+     - Run time
+   * - ``sfu_order``
+     - slot order of counter and meter state, elapsed time and
+       configuration
+     - k-induction, depth 12 (smtbmc with yices), and covers
+     - memory path (14), forwarding at distance 1 to 6 for counters and
+       meters (15 to 20), CLEAR and CTR_READ on forwarded state, an ADD
+       after a CTR_WRITE, a packet after MTR_SET and a forwarded REFRESH
+       (15), the memory path with the last slot on the index at distance 7,
+       just past the history, and MTR_READ from memory (21)
+     - 64 s (prove 42 s, cover 21 s)
+   * - ``sfu_tokens``
+     - Tc and Tp never above the burst or below zero
+     - k-induction, depth 12 (smtbmc with yices), and covers
+     - MTR_SET filling (14) or clamping to a lower burst (15), a saturated
+       refill product (14), a refill clamped at the burst, a debit to
+       zero, green, yellow and red by the buckets (15)
+     - 13 s (prove 4 s, cover 7 s)
+
+The proofs hold at the formal size only. The completion data at ``_w``, the
+result port and the real command unit's own order are outside these jobs,
+and the mapping from the ports to the units' operations at ``_a`` is taken
+as the top level makes it.
