@@ -608,6 +608,10 @@ never does otherwise:
   (see Argument checks in the stateful stage specification). PIR below CIR
   is refused too, but the pipelines do not depend on it, so it stays free.
 
+The command unit's checker holds the real unit to both in every top-level
+test (``a_no_offer_in_init`` and ``a_issue_set_bursts``), but no proof in
+these jobs does.
+
 .. list-table::
    :header-rows: 1
 
@@ -716,14 +720,14 @@ machine with the two jobs side by side.
        after a CTR_WRITE, a packet after MTR_SET and a forwarded REFRESH
        (15), the memory path with the last slot on the index at distance 7,
        just past the history, and MTR_READ from memory (21)
-     - 64 s (prove 42 s, cover 21 s)
+     - 65 s (prove 45 s, cover 18 s)
    * - ``sfu_tokens``
      - Tc and Tp never above the burst or below zero
      - k-induction, depth 12 (smtbmc with yices), and covers
      - MTR_SET filling (14) or clamping to a lower burst (15), a saturated
        refill product (14), a refill clamped at the burst, a debit to
        zero, green, yellow and red by the buckets (15)
-     - 13 s (prove 4 s, cover 7 s)
+     - 12 s (prove 4 s, cover 6 s)
 
 The proofs hold at the formal size only. The completion data at ``_w``, the
 result port and the real command unit's own order are outside these jobs,

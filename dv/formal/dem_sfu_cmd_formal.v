@@ -132,8 +132,10 @@ module dem_sfu_cmd (
   // are in range by their width. PIR below CIR is refused too, but the
   // pipelines do not depend on it, so it stays free.
   always @(*) begin
-    assume (free_cfg[SFU_CFG_CBS_LSB+:SFU_BURST_BITS] <= SFU_BURST_MAX);
-    assume (free_cfg[SFU_CFG_PBS_LSB+:SFU_BURST_BITS] <= SFU_BURST_MAX);
+    if (free_valid && (free_kind == SFU_KIND_MTR_SET)) begin
+      assume (free_cfg[SFU_CFG_CBS_LSB+:SFU_BURST_BITS] <= SFU_BURST_MAX);
+      assume (free_cfg[SFU_CFG_PBS_LSB+:SFU_BURST_BITS] <= SFU_BURST_MAX);
+    end
   end
 
   assign cmd_op_valid = free_valid;
