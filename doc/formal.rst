@@ -660,7 +660,7 @@ proved, in the same run:
 * The units' operation and index registers at every stage equal the
   harness's copies, since both are shifted from the same ``_a`` registers
   and cleared by the same reset.
-* A slot at stage s carries the low timestamp bits of the stamp less
+* A slot s stages past ``_a`` carries the low bits of the stamp less
   s + 1, because the stamp counts every edge and a reset empties the spine.
 * The slot d stages past ``_l`` (d from 1 to 6) left its loop result in
   history entry d. Unless a younger slot on the same index has passed
@@ -690,18 +690,21 @@ window cut to five stages, the induction step of the order job fails on
 ``a_ctr_order`` and ``fwd_packets`` fails on ``a_state_order``, among
 others. With Tc debited without its shortfall check, the induction step of
 the token job fails on ``a_tc_burst`` and ``a_tc_floor``, and the meter
-testbench fails on ``a_tc_floor``. The base cases passed in both jobs,
-because depth 12 ends before the first slot reaches ``_l``, so neither job
-ended PASS. Neither copy is kept.
+testbench fails on ``a_tc_floor``. Their base cases passed, since depth 12
+ends before the first slot reaches ``_l``, and both jobs ended UNKNOWN,
+which ``make formal`` counts as a failure. Neither copy is kept.
 
-Results
-~~~~~~~
+Order and token results
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Both jobs run in ``make formal``. Each has a cover task from reset, depth
-30, whose events are listed with the first cycle at which they are reached.
-The first slot reaches ``_l`` at cycle 14, after the reset synchronizer,
-the four-cycle sweep and the pipeline. Times were measured on the shared
-machine with the two jobs side by side.
+Both jobs run in ``make formal`` and passed. Each has a cover task from
+reset, depth 30, whose events are listed with the first cycle at which they
+are reached. The first slot reaches ``_l`` at cycle 14, after the reset
+synchronizer, the four-cycle sweep and the pipeline. The base case at depth
+12 therefore sees no slot at ``_l``, which does not weaken the proof,
+because the induction step starts from any state in which the properties
+and lemmas held for 12 cycles. Times were measured on the shared machine
+with the two jobs side by side.
 
 .. list-table::
    :header-rows: 1
