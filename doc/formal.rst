@@ -703,8 +703,8 @@ are reached. The first slot reaches ``_l`` at cycle 14, after the reset
 synchronizer, the four-cycle sweep and the pipeline. The base case at depth
 12 therefore sees no slot at ``_l``, which does not weaken the proof,
 because the induction step starts from any state in which the properties
-and lemmas held for 12 cycles. Times were measured on the shared machine
-with the two jobs side by side.
+and lemmas held for 12 cycles. Times are the range of five runs on the shared
+machine, with the two jobs side by side.
 
 .. list-table::
    :header-rows: 1
@@ -723,14 +723,14 @@ with the two jobs side by side.
        after a CTR_WRITE, a packet after MTR_SET and a forwarded REFRESH
        (15), the memory path with the last slot on the index at distance 7,
        just past the history, and MTR_READ from memory (21)
-     - 65 s (prove 45 s, cover 18 s)
+     - 64 to 78 s (prove 42 to 57 s, cover 18 to 23 s)
    * - ``sfu_tokens``
      - Tc and Tp never above the burst or below zero
      - k-induction, depth 12 (smtbmc with yices), and covers
      - MTR_SET filling (14) or clamping to a lower burst (15), a saturated
        refill product (14), a refill clamped at the burst, a debit to
        zero, green, yellow and red by the buckets (15)
-     - 12 s (prove 4 s, cover 6 s)
+     - 12 to 15 s (prove 4 to 5 s, cover 6 to 8 s)
 
 The proofs hold at the formal size only. The completion data at ``_w``, the
 result port and the real command unit's own order are outside these jobs,
