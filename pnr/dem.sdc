@@ -24,12 +24,12 @@ set_output_delay -clock clk -min 0 $data_outputs
 set_false_path -from [get_ports rst_n]
 
 # Until placement the synchronized reset is one unbuffered net that reaches
-# some 1,400 clear pins and a few data pins, so only paths from other
-# registers and ports are timed. The step before the clock tree
-# (reset_timing.tcl) takes this exception back once the resizer has buffered
-# that net. The synchronizer's output register is found among the registers
-# by name, because synthesis adds a suffix to it and the flow names tie cells
-# after it.
+# some 1,400 clear pins (1,250 in the stateful stage) and a few data pins, so
+# only paths from other registers and ports are timed. The step before the
+# clock tree (reset_timing.tcl) takes this exception back once the resizer
+# has buffered that net. The synchronizer's output register is found among
+# the registers by name, because synthesis adds a suffix to it and the flow
+# names tie cells after it.
 set reset_register {}
 foreach cell [all_registers -cells] {
   if {[string match {u_reset_sync[./]sync_second*} [get_full_name $cell]]} {
