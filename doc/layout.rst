@@ -8,8 +8,9 @@ buckets per way (``DEM_SIZE_LAYOUT``) to keep the memories small, and each
 build is taken whole, not unit by unit. The hash trees, the stash and the
 learn unit are the same as at full size, so the logic that sets the clock is
 all there. ``make gls`` runs the layout-size netlist of each build in the
-simulator. Both targets run outside CI. The notes in the tools folder
-(Tools, Steps) say which tool runs each step.
+simulator. Both targets also take the stateful stage, at its own layout
+size (see Stateful stage below), and both run outside CI. The notes in the
+tools folder (Tools, Steps) say which tool runs each step.
 
 Flow
 ----
@@ -221,6 +222,169 @@ Gate-level runs, measured by ``make gls`` (seed 1):
      - 15
      - 2,156 of 2,156
 
+Stateful stage
+--------------
+
+``make pnr-sfu`` takes the stateful stage (``dem_sfu_top`` from
+``rtl/sfu.f``) whole through the same four steps, and ``make pnr`` runs it
+after the two builds. The layout size is 1,024 counters and 1,024 meters with
+a 32-bit timestamp (``DEM_SIZE_LAYOUT``). The pipelines, the multipliers and
+the command unit are the same as at full size, and only the memories are
+shallower, so every path that sets the clock is in the layout.
+
+The stage uses the same ``pnr/config.mk`` and ``pnr/dem.sdc`` as the builds.
+``DEM_BUILD=sfu`` sets the design name to ``dem_sfu_top`` and lists the
+stage's macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The
+constraints apply as they are, because the stage has the same clock and
+reset ports and its reset synchronizer has the same instance name. Synthesis
+takes the arguments of ``make synth-sfu``, so the cells are built for
+2,020 ps inside the 2,220 ps clock and the register copies of the RTL are
+kept (see Synthesis, Stateful stage). The netlist lands in
+``build/pnr/sfu/``, like those of the builds.
+
+The two-port wrapper tiles the counter and meter state memories from the
+1R1W register file macros, and the single-port wrapper tiles the meter
+configuration memory from SRAM macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Wrapper
+     - Words x bits
+     - Macro
+     - Rows x columns
+     - Macros
+   * - Counter memory
+     - ``dem_ram_tp``
+     - 1,024 x 128
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+   * - Meter state memory
+     - ``dem_ram_tp``
+     - 1,024 x 127
+     - ``fakeregfile_128x64``
+     - 8 x 2
+     - 16
+   * - Meter configuration memory
+     - ``dem_ram_sp``
+     - 1,024 x 110
+     - ``fakeram_256x128``
+     - 4 x 1
+     - 4
+
+The floorplan is the builds' one: a square core at 40% utilization, here
+228.8 um on a side (232.9 um die), with the macros placed by the flow's macro
+placer and a 2 um halo. It puts the counter memory in three rows at the lower
+right, the meter state memory in two rows above it, one at the right and one
+in the middle of the die, and the four configuration SRAMs along the lower
+left edge.
+
+The register file macros need one change to route clean. Their LEF
+obstructs M4 only from 0.1 um inside either edge, while their M4 power rails
+start 0.048 um from the pin edge, level with 52 of the 210 pins. In the
+first layout the router landed those pins from inside the open strip and
+still had 3,666 violations after its 11th optimization iteration, nearly all
+M4 spacing between its wires and the rails. A route blockage over the strip
+made it worse (20,391 after the second), because pin access then ran into
+the blockage. The hook ``pnr/regfile_access.tcl``, which runs after macro
+placement, widens the macros' M4 obstruction to the whole macro in the
+design's copy of the library, which is how the SRAM macros' LEF already
+reads, with the same 0.024 um from pin to rail. The router then reaches
+every pin from outside, as it does on the SRAM macros, and has no violation
+left after its fifth optimization iteration. The PDK's files are not
+changed, and the hook does nothing in the builds, which have no register
+file macros. Note that the router's check is the only one that looks at
+these pins.
+
+The equivalence check is the builds' one, with the register file macros'
+Liberty files added. With the checker's glitch rule on, it ends without an
+answer on the reset synchronizer's output register, as in the builds, so
+the rule stays off for the stage too.
+
+Stage results
+~~~~~~~~~~~~~
+
+The stage meets every sign-off rule at both corners. The figures below were
+measured by ``make pnr-sfu PNR_CORES=3`` from a clean ``build/pnr/sfu``,
+which took 266 s in all, on a machine shared with other jobs. Slacks are
+after extraction of the routed wires. Cells exclude taps and fillers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Stateful stage
+     - Make target
+   * - Setup worst slack, WC / BC
+     - +434.5 ps / +1,072.6 ps
+     - ``pnr-check-sfu``
+   * - Setup TNS, WC / BC
+     - 0 / 0
+     - ``pnr-check-sfu``
+   * - Hold worst slack, WC / BC
+     - +42.7 ps / +12.9 ps
+     - ``pnr-check-sfu``
+   * - Hold TNS, WC / BC
+     - 0 / 0
+     - ``pnr-check-sfu``
+   * - Router DRC violations
+     - 0
+     - ``pnr-check-sfu``
+   * - Nets routed
+     - 51,311 of 51,311
+     - ``pnr-check-sfu``
+   * - Standard cells
+     - 47,088 (40,333 after synthesis)
+     - ``pnr-check-sfu``
+   * - Macros
+     - 36
+     - ``pnr-check-sfu``
+   * - Design area (cells and macros)
+     - 21,683 um2
+     - ``pnr-check-sfu``
+   * - Core area
+     - 52,324 um2
+     - ``pnr-check-sfu``
+   * - Utilization
+     - 41.4%
+     - ``pnr-check-sfu``
+   * - Power at 450 MHz, WC / BC
+     - 95.9 mW / 101.0 mW
+     - ``pnr-check-sfu``
+   * - Layout, floorplan to final report
+     - 2.7 min on 3 cores (223 s with the flow's own make)
+     - ``pnr-layout-sfu``
+   * - Synthesis at the layout size
+     - 9 s on 3 threads
+     - ``pnr-synth-sfu``
+   * - Equivalence of the routed netlist
+     - Equivalent, 36 macros compared at their pins, in 28 s
+     - ``pnr-equiv-sfu``
+   * - Gate-level run, ``smoke`` (seed 1)
+     - Passed, 24 packets and 11 operations checked, every control output
+       known in 1,991 of 1,991 cycles after reset
+     - ``gls-sfu``
+
+The worst setup path at WC is the committed-rate multiplier's sum of chunk
+products (``mul_parts_m2`` to ``mul_high_m3``), which is also the latest
+path of the synthesis timing report at this size (+208 ps). The worst hold
+path at BC runs from the counter memory's held write word to its macro's
+data pins. The macros take 91% of the power. The flow's final report gives
+a setup skew of 46 ps and a minimum period of 1,786 ps at WC.
+
+``make gls-sfu``, part of ``make gls``, runs the stage's ``smoke`` test on
+the synthesized netlist at the layout size, from ``dv/gls/gls_sfu.f``. That
+list defines ``DEM_SIZE_LAYOUT`` for the stage's testbench, which sizes its
+model from it, and leaves out the stage's bound checkers, since they reach
+into its modules. The test sweeps all 1,024 counters and meters at init,
+then sends packets and software operations, and the scoreboard checks every
+result and completion against the reference model. The bound checker
+``dv/gls/dem_gls_sfu_known.sv`` fails the run if ``sfu_out_valid``,
+``sfu_slot_req``, any AXI valid or ready, or ``irq`` is X or Z in any cycle
+after ``rst_n`` is released. The same test passes on the RTL at this size.
+
 Not run
 -------
 
@@ -229,4 +393,6 @@ deck for KLayout beyond it, and no LVS is run. The IR drop figures that the
 flow's final report prints are not checked. The netlist is simulated without
 timing (no SDF), and only the synthesized netlist is simulated, not the
 routed one. Full-size memories are synthesized and timed by ``make synth``
-but never placed.
+but never placed. Of the stateful stage's tests only ``smoke`` runs on its
+netlist, and the stage is laid out only at 1,024 counters and meters, not at
+full size with its 1,024 register file macros.
