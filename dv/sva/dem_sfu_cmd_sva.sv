@@ -145,6 +145,11 @@ module dem_sfu_cmd_sva (
   localparam integer IRQ_ERROR_BIT = 1;
   localparam integer QUIET_CYCLES = SFU_SLOT_GAP - 1;
 
+  // Longest gap between two REFRESHes of one meter, and from the end of init
+  // to a meter's first, with an idle input cycle in every P cycles
+  localparam longint VISIT_MAX =
+      (longint'(SFU_MTR_ENTRIES) + 64'd1) * longint'(SFU_REFRESH_PERIOD) - 64'd1;
+
   // From the cycle an operation is taken to its write cycle
   localparam integer CPL_CYCLES = SFU_STAGE_W + 1;
 
@@ -340,6 +345,19 @@ module dem_sfu_cmd_sva (
   logic [RW_REGS-1:0][DATA_BITS-1:0] rw_model;
   logic [RW_REGS-1:0] rw_written;
 
+  // Operations accepted by a doorbell and not yet popped from the completion
+  // queue, packets in a row, cycles the waiting REFRESH has waited, and the
+  // idle-cycle supply that the refresh bound needs
+  int unsigned outstanding;
+  int unsigned starved;
+  int unsigned wait_age;
+  logic supply_held;
+  logic [SFU_STAMP_BITS-1:0] init_stamp;
+  logic [SFU_STAMP_BITS-1:0] init_stamp_now;
+  logic [SFU_STAMP_BITS-1:0] visit_stamp[SFU_MTR_ENTRIES];
+  logic [SFU_STAMP_BITS-1:0] visit_gap;
+  logic init_done_past;
+
   // Model of the queues, the issue register and the refresh walk
   op_t model_cmdq[SFU_CMDQ_DEPTH];
   op_t model_cmdq_next[SFU_CMDQ_DEPTH];
@@ -486,6 +504,49 @@ module dem_sfu_cmd_sva (
       in_flight <= in_flight + int'(cmd_issue_take) - int'(cmd_cpl_valid);
     end
   end
+
+  // Refresh supply. The supply holds until a run of P packets, which may
+  // delay a REFRESH past the next tick.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starved <= 0;
+      wait_age <= 0;
+      supply_held <= 1'b1;
+      init_done_past <= 1'b0;
+    end else begin
+      starved <= cmd_in_idle ? 0 : starved + 1;
+      if (!model_wait && tick_expected) begin
+        wait_age <= 1;
+      end else if (model_wait) begin
+        wait_age <= wait_age + 1;
+      end
+      if (!cmd_in_idle && starved + 1 >= SFU_REFRESH_PERIOD) begin
+        supply_held <= 1'b0;
+      end
+      init_done_past <= cmd_init_done;
+    end
+  end
+
+  // Stamp of each meter's last REFRESH. The walk starts at meter 0 after
+  // every reset, so a meter has had one since the reset once the walk has
+  // passed it, and the first gap counts from the end of init.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_stamp <= '0;
+    end else if (cmd_init_done && !init_done_past) begin
+      init_stamp <= cmd_stamp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && refresh_run) begin
+      visit_stamp[refresh_meter] <= cmd_stamp;
+    end
+  end
+
+  assign init_stamp_now = (cmd_init_done && !init_done_past) ? cmd_stamp : init_stamp;
+  assign visit_gap = cmd_stamp -
+      ((model_refreshes >= SFU_MTR_ENTRIES) ? visit_stamp[refresh_meter] : init_stamp_now);
 
   // Global counts, from the result port
   assign inc_expected[0] = cmd_out_valid && cmd_out_metered && cmd_out_color == SFU_GREEN;
@@ -735,6 +796,15 @@ module dem_sfu_cmd_sva (
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + int'(doorbell_write && !model_full) -
+          int'(pop_write && model_cplq_count != 0);
+    end
+  end
+
   // Meeting requests
   assign doorbell_full = doorbell_write && model_full && model_move;
   assign error_write = cmd_wr_en && wr_offset == OFS_IRQ_STATUS && cmd_wr_strb[0] &&
@@ -841,6 +911,35 @@ module dem_sfu_cmd_sva (
   else
     $error(
         "slot request %0d where the rule gives %0d", $sampled(cmd_slot_req), $sampled(slot_expected)
+    );
+
+  a_slot_injectable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_slot_req |-> $past(
+      refresh_due || (model_issue_valid && cmd_init_done &&
+      model_cplq_count + model_in_flight + model_ansq_count + 1 <= SFU_CPLQ_DEPTH)
+  ))
+  else $error("slot request without a due REFRESH or an issued operation with its entry reserved");
+
+  // Nothing lost or repeated: every accepted doorbell is queued, issued, in
+  // flight, answered or completed until its completion is popped
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding == model_cmdq_count + int'(cmd_owed) + int'(cmd_cplq_level))
+  else
+    $error(
+        "%0d operations outstanding, %0d queued, %0d owed and %0d completed",
+        $sampled(
+            outstanding
+        ),
+        $sampled(
+            model_cmdq_count
+        ),
+        $sampled(
+            cmd_owed
+        ),
+        $sampled(
+            cmd_cplq_level
+        )
     );
 
   // Reservations: never more than the completion queue holds, never below
@@ -1069,6 +1168,47 @@ module dem_sfu_cmd_sva (
     refresh_due && cmd_in_idle |-> cmd_op_take && cmd_op_kind == SFU_KIND_REFRESH)
   else
     $error("idle input cycle not taken by the due REFRESH of meter %0d", $sampled(refresh_meter));
+
+  // A REFRESH waits only through packets, so it is dropped only after P
+  // cycles without an idle input cycle
+  a_refresh_wait_starved :
+  assert property (@(posedge clk) disable iff (!rst_n) model_wait |-> wait_age <= starved)
+  else
+    $error(
+        "REFRESH waited %0d cycles across an idle input cycle %0d cycles ago",
+        $sampled(
+            wait_age
+        ),
+        $sampled(
+            starved
+        )
+    );
+
+  a_refresh_drop_starved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refresh_drop |-> starved >= SFU_REFRESH_PERIOD)
+  else $error("REFRESH dropped after an idle input cycle %0d cycles ago", $sampled(starved));
+
+  // With an idle input cycle in every P cycles nothing is dropped and every
+  // meter is refreshed within (M + 1) x P - 1 cycles
+  a_refresh_supplied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supply_held |-> !refresh_drop && (!model_wait || wait_age < SFU_REFRESH_PERIOD))
+  else $error("REFRESH dropped or late with an idle input cycle in every period");
+
+  a_refresh_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    supply_held && refresh_run |-> longint'(visit_gap) <= VISIT_MAX)
+  else
+    $error(
+        "meter %0d refreshed %0d cycles after its last REFRESH",
+        $sampled(
+            refresh_meter
+        ),
+        $sampled(
+            visit_gap
+        )
+    );
 
   a_refresh_drop_count :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_cnt_refresh_drop == model_dropped)

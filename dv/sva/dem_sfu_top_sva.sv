@@ -2,11 +2,14 @@
 module dem_sfu_top_sva (
     clk,
     rst_n,
+    s_axil_awvalid,
     s_axil_awready,
+    s_axil_wvalid,
     s_axil_wready,
     s_axil_bresp,
     s_axil_bvalid,
     s_axil_bready,
+    s_axil_arvalid,
     s_axil_arready,
     s_axil_rdata,
     s_axil_rresp,
@@ -66,11 +69,14 @@ module dem_sfu_top_sva (
 
   input wire clk;
   input wire rst_n;
+  input wire s_axil_awvalid;
   input wire s_axil_awready;
+  input wire s_axil_wvalid;
   input wire s_axil_wready;
   input wire [DEM_AXI_RESP_BITS-1:0] s_axil_bresp;
   input wire s_axil_bvalid;
   input wire s_axil_bready;
+  input wire s_axil_arvalid;
   input wire s_axil_arready;
   input wire [DEM_AXI_DATA_BITS-1:0] s_axil_rdata;
   input wire [DEM_AXI_RESP_BITS-1:0] s_axil_rresp;
@@ -372,6 +378,63 @@ module dem_sfu_top_sva (
     end
   end
 
+  // Refresh walk from the ports: due at every accept edge after init whose
+  // stamp is a multiple of P, waiting for the first idle input cycle
+  reg refresh_wait;
+  reg [SFU_MTR_INDEX_BITS-1:0] refresh_meter;
+  wire refresh_tick;
+  wire refresh_due;
+
+  assign refresh_tick = init_over && (edge_stamp[SFU_REFRESH_BITS-1:0] == {SFU_REFRESH_BITS{1'b0}});
+  assign refresh_due = refresh_tick || refresh_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_wait  <= 1'b0;
+      refresh_meter <= {SFU_MTR_INDEX_BITS{1'b0}};
+    end else begin
+      refresh_wait <= refresh_due && sfu_in_valid;
+      if (refresh_due && !sfu_in_valid) begin
+        refresh_meter <= refresh_meter + 1'b1;
+      end
+    end
+  end
+
+  // AXI4-Lite requests taken and not yet answered
+  reg  aw_taken;
+  reg  w_taken;
+  reg  ar_taken;
+  wire aw_fire;
+  wire w_fire;
+  wire ar_fire;
+  wire write_complete;
+
+  assign aw_fire = s_axil_awvalid && s_axil_awready;
+  assign w_fire = s_axil_wvalid && s_axil_wready;
+  assign ar_fire = s_axil_arvalid && s_axil_arready;
+  assign write_complete = (aw_fire || aw_taken) && (w_fire || w_taken) && (aw_fire || w_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_taken <= 1'b0;
+      w_taken  <= 1'b0;
+      ar_taken <= 1'b0;
+    end else begin
+      if (s_axil_bvalid && s_axil_bready) begin
+        aw_taken <= 1'b0;
+        w_taken  <= 1'b0;
+      end else begin
+        aw_taken <= aw_taken || aw_fire;
+        w_taken  <= w_taken || w_fire;
+      end
+      if (s_axil_rvalid && s_axil_rready) begin
+        ar_taken <= 1'b0;
+      end else begin
+        ar_taken <= ar_taken || ar_fire;
+      end
+    end
+  end
+
   // Quiet ports in reset
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -598,6 +661,39 @@ module dem_sfu_top_sva (
       sfu_slot_req == (offered_last && quiet == QUIET_MAX))
   else $error("slot request %0d after %0d quiet cycles", $sampled(sfu_slot_req), $sampled(quiet));
 
+  // A due REFRESH is injected at the first idle input cycle, on the next
+  // meter of the walk
+  a_refresh_injected :
+  assert property (@(posedge clk) disable iff (checks_off)
+      refresh_due && !sfu_in_valid |=> mtr_op_a == SFU_MTR_OP_REFRESH
+      && mtr_index_a == $past(
+      refresh_meter
+  ))
+  else
+    $error("due REFRESH of meter %0d not injected at an idle input cycle", $sampled(refresh_meter));
+
+  // AXI4-Lite: one response per request, none without one
+  a_write_answered :
+  assert property (@(posedge clk) disable iff (checks_off) write_complete |-> ##2 s_axil_bvalid)
+  else $error("write taken without a response");
+
+  a_write_response_owed :
+  assert property (@(posedge clk) disable iff (checks_off) s_axil_bvalid |-> aw_taken && w_taken)
+  else $error("write response without a write");
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (checks_off) ar_fire |-> ##3 s_axil_rvalid)
+  else $error("read taken without a response");
+
+  a_read_response_owed :
+  assert property (@(posedge clk) disable iff (checks_off) s_axil_rvalid |-> ar_taken)
+  else $error("read response without a read");
+
+  a_one_request_at_a_time :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !(aw_taken && s_axil_awready) && !(w_taken && s_axil_wready) && !(ar_taken && s_axil_arready))
+  else $error("second AXI4-Lite request taken before the response of the first");
+
   // AXI4-Lite responses
   // Verible splits a system call inside a property over three lines, so the
   // formatter leaves this one as written.
@@ -657,11 +753,14 @@ endmodule
 bind dem_sfu_top dem_sfu_top_sva u_dem_sfu_top_sva (
     .clk(clk),
     .rst_n(top_rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
     .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid(s_axil_wvalid),
     .s_axil_wready(s_axil_wready),
     .s_axil_bresp(s_axil_bresp),
     .s_axil_bvalid(s_axil_bvalid),
     .s_axil_bready(s_axil_bready),
+    .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
     .s_axil_rdata(s_axil_rdata),
     .s_axil_rresp(s_axil_rresp),
