@@ -560,3 +560,248 @@ a lookup across a relocation. These cases are covered by the simulation
 checker in the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
 ``rehash_fill85_dr3``, ``rehash_fill90_dr3``). The AXI4-Lite slave and the
 command unit's own checks are outside these jobs.
+
+Stateful stage
+--------------
+
+The stateful stage's jobs run at its own formal size (``DEM_SIZE_FORMAL`` in
+``dem_sfu_defs.vh``): four counters and four meters, an 8-bit timestamp and
+a refresh period P of 8 cycles.
+
+Slot requests, queues and AXI4-Lite
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``dem_sfu_cmd_formal`` holds the real command unit
+``dem_sfu_cmd`` with its AXI4-Lite slave ``dem_cmd_axil``, its register
+file, its global counts and its three ``dem_fifo`` queues (command, answer
+and completion). The AXI4-Lite master, the packet port and the data of every
+completion are free inputs. The top level is replaced by a stand-in with the
+top's rules: the stamp counts accept edges from reset, an idle input cycle
+takes whatever the unit offers, and a software operation is handed back as a
+completion eight edges after its slot, as on the spine. The job
+``sfu_slot_top`` proves the first two rules on the real top (below).
+
+Next to the design the harness keeps a reference model written from the
+interface specification's "Placement of operations", "Refresh" and "Slot
+requests". It holds counts only: the entries of each queue, the issue
+register, the operations on the spine and the answers waiting, plus the
+verdict of the argument checks for every queued operation. One doorbell,
+chosen freely, is then followed from the command queue through the issue
+register and the spine, or the answer queue, into the completion queue and
+out by its CPL_POP. Its tag, opcode, status and stamp must stay intact
+wherever it is, and it must leave each queue after exactly the entries
+ahead of it. Because the pick is free, this stands for every operation, as
+in ``fifo``.
+
+Assumptions, each with its reason:
+
+* The run starts in reset, and reset may be asserted again in any later
+  cycle. Nothing else is assumed about reset.
+* The AXI4-Lite master keeps each valid, with its address or data, until it
+  is taken, as AXI requires of every master. A reset may drop it.
+* Init may end at any edge and then stays done until reset. The top's init
+  flag is a sticky flop, and an arbitrary end covers the init length of
+  every size.
+* ``sfu_progress`` in its ``supply`` task: no run of P packets in a row,
+  which is the idle-cycle supply under which the specification states the
+  refresh bound. Every other task leaves the packet port free.
+
+The model and the design are tied by lemmas, which every job checks as
+assertions: the queue levels, the issue register and the completions owed
+equal the model's counts; the pointers of each queue are its level apart;
+every held command queue entry carries the model's verdict, and one that
+passed the checks has a software opcode; the refresh flags and the walk's
+meter match; the request gap counter equals the run of quiet cycles (up to
+14); the AXI4-Lite slave's held flags, perform and reply cycles match the
+history of the port; and the register file's write select agrees with the
+write address. The tracked operation adds lemmas on its place: the queue
+entry at its position, the spine stage that carries it, and its stamp, zero
+until it is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Checker in simulation
+   * - ``sfu_slot_req`` is high exactly when the specification's rule says:
+       an injectable operation in the cycle before, and the 15 cycles before
+       free of requests and idle input cycles. So there is at most one
+       request in any 16 cycles, counted from the last request or idle
+       input cycle, and none without an injectable operation.
+     - ``sfu_slot`` on the command unit, ``sfu_slot_top`` at the port
+     - ``a_slot_rule``, ``a_slot_pacing``, ``a_slot_injectable`` in
+       ``dem_sfu_cmd_sva``, and ``a_slot_req_due``, ``a_slot_req_gap`` in
+       ``dem_sfu_top_sva``
+   * - An issued operation is injectable: init is done and its completion
+       entry is reserved (queued completions, the issue register, the spine
+       and waiting answers at most 8)
+     - ``sfu_slot``
+     - ``a_owed_parts``, ``a_owed_total``, ``a_move_room``,
+       ``a_no_offer_in_init``
+   * - No queue is pushed when full or popped when empty, every accepted
+       doorbell is counted once until its completion is popped, and the
+       tracked operation reaches the completion head intact, in order, and
+       leaves once
+     - ``sfu_queues``
+     - ``a_outstanding``, the queue model (``a_cmdq_level``,
+       ``a_cplq_level``, ``a_cpl_push_slot``, ``a_cpl_push_answer``,
+       ``a_cpl_head``), ``a_cplq_push``, ``a_ansq_push`` and
+       ``dem_fifo_sva`` on the three queues
+   * - B and R are held unchanged until taken, one write and one read are
+       taken at a time, every write is answered two cycles after its last
+       half and every read three cycles after its address, no response
+       comes without a request, and a doorbell to a full command queue is
+       answered SLVERR
+     - ``sfu_axil``
+     - ``a_write_response_held``, ``a_read_response_held``,
+       ``a_write_answered``, ``a_write_response_owed``, ``a_read_answered``,
+       ``a_read_response_owed``, ``a_one_request_at_a_time`` in
+       ``dem_sfu_top_sva``, and ``a_doorbell_refused``
+
+``dem_fifo`` itself is proved by ``fifo`` at depth 8, the depth of all three
+queues here, and the shared slave ``dem_cmd_axil`` by ``cmd_axil`` with free
+register answers. ``sfu_queues`` and ``sfu_axil`` reuse both results only as
+far as the lemmas restate them (pointers and levels, held flags), and they
+check the queues and the slave again with the stage's own register file and
+reservation logic around them.
+
+``sfu_slot_top`` holds the real ``dem_sfu_top`` with all its units, the RAM
+wrappers' behavioural model standing in for every memory, and free inputs
+on every port. It counts edges from the reset as the specification does
+(the internal reset releases after edge 2, and cycles before edge 3 count as
+idle input cycles) and rebuilds the refresh walk from that count alone, so
+the slot request rule is checked against the port's own history. Its lemmas
+tie the reset synchronizer, the stamp, the init flag, the refresh flags and
+the request gap counter to that history, and the command queue entries that
+passed the checks to a software opcode.
+
+Progress
+~~~~~~~~
+
+``sfu_progress`` runs on the same harness and model. Its ``prove`` task
+leaves the packet port free and proves the placement rules exactly: a due
+REFRESH is offered ahead of any software operation, with the next meter of
+the walk, and takes the first idle input cycle; an issued operation is
+offered whenever no REFRESH is due and so takes the first idle input cycle
+with none due; and a REFRESH waits only through packets, so one is dropped
+only after P cycles without an idle input cycle. ``sfu_slot_top`` proves
+the same injection at the top: the cycle after an idle input cycle holds
+the due REFRESH on the walk's meter, or else the issued operation, and a
+packet whenever the input is valid.
+
+The ``supply`` task adds the specification's supply (an idle input cycle in
+every P cycles) and proves the bound that follows from it: no REFRESH is
+dropped, each one runs fewer than P cycles after it falls due, and no meter
+goes more than (M + 1) x P - 1 cycles without a REFRESH, counted from the
+end of init for its first one. That is 39 cycles at the formal size, far
+below the 2^T = 256 cycles at which elapsed time wraps, and 2^29 + 2^14 - 1
+cycles at full size. The walk of M REFRESHes therefore still takes M x P
+cycles as the specification says, but a single meter can wait up to P - 1
+cycles longer than that between two visits, because each REFRESH may run
+anywhere in its period. The ``supply_cover`` task reaches a gap of exactly 39
+cycles, so the bound is tight.
+
+Its lemmas: a waiting REFRESH fell due at a tick after init, so the stamp
+less its wait is a multiple of P; with the supply, the packet run stays
+below P; and for every meter, its age plus the latest cycle at which its
+next REFRESH can run (its place in the walk in periods, plus the time to
+the next tick or what is left of the current wait) stays within the bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Checker in simulation
+   * - A due REFRESH takes the first idle input cycle, ahead of software,
+       on the next meter of the walk
+     - ``sfu_progress`` (prove), ``sfu_slot_top``
+     - ``a_refresh_offer``, ``a_refresh_take`` in ``dem_sfu_cmd_sva``,
+       ``a_refresh_injected`` in ``dem_sfu_top_sva``
+   * - An issued operation takes the first idle input cycle with no REFRESH
+       due
+     - ``sfu_progress`` (prove), ``sfu_slot_top``
+     - ``a_issue_order``, ``a_issue_take``, ``a_take_every_idle``
+   * - A REFRESH is dropped only after P cycles without an idle input cycle
+     - ``sfu_progress`` (prove)
+     - ``a_refresh_wait_starved``, ``a_refresh_drop_starved``
+   * - With an idle input cycle in every P cycles, no REFRESH is dropped or
+       waits P cycles, and every meter is refreshed within (M + 1) x P - 1
+       cycles
+     - ``sfu_progress`` (supply)
+     - ``a_refresh_supplied`` and ``a_refresh_visit``, while the test has
+       had no run of P packets since reset (the gap is checked at each
+       REFRESH)
+
+Results
+~~~~~~~
+
+Every job below passed. Each proof is unbounded, by k-induction with the
+lemmas above; no job is bounded. The cover tasks run to the depth given,
+from reset. The times are wall-clock times on the shared machine, two jobs
+at a time, from one run of ``dv/formal/run_formal.py`` on these five jobs,
+which took a minute in all. As a check that the slot proof can fail, it was
+also run on a copy of the command unit whose request gap was one cycle
+short. Its induction step failed at depth 6, so the job ended UNKNOWN,
+which the runner counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Property
+     - Kind
+     - Run time
+   * - ``sfu_slot``
+     - slot request rule on the command unit, issued operations injectable
+     - k-induction, depth 6 (smtbmc with yices), and covers to depth 24
+     - 19 s
+   * - ``sfu_slot_top``
+     - slot request rule at the port, injection at the first idle input
+       cycle
+     - k-induction, depth 4, and covers to depth 40
+     - 7 s
+   * - ``sfu_queues``
+     - nothing lost, repeated or changed in the command, answer and
+       completion queues
+     - k-induction, depth 6
+     - 60 s
+   * - ``sfu_axil``
+     - AXI4-Lite responses held, one response per request, SLVERR on a full
+       command queue
+     - k-induction, depth 6
+     - 6 s
+   * - ``sfu_progress``
+     - placement of REFRESH and software operations, drops only when
+       starved, and the refresh bound under the supply
+     - k-induction, depth 6, in both tasks, and covers to depth 56
+     - 22 s
+
+The covers of ``sfu_slot`` reach a slot request for a software operation
+alone and one for a waiting REFRESH (both at step 16), an operation
+completed OK (step 16) and one answered BADARG (step 11), each popped by
+CPL_POP, an answer that waited in the answer queue (step 16), a dropped
+REFRESH (step 17) and a REFRESH taken while a software operation waits
+(step 9). Under the supply, ``sfu_progress`` reaches a REFRESH that waits
+P - 1 cycles (step 16) and a meter gap of exactly 39 cycles (step 48). At
+the top, ``sfu_slot_top`` reaches a software operation injected (step 10),
+a REFRESH and a software operation waiting in one idle input cycle (step
+11), and the first slot request at step 18, which is edge 18, the earliest
+the rule allows.
+
+Not proved for the stateful stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A command queue full enough to refuse a doorbell, and a completion queue
+with all 8 entries reserved, need about nine AXI4-Lite writes. The cover
+search did not reach them within about 25 steps in ten minutes, so they are
+not formal covers; the simulation covers ``c_meet_doorbell_full`` and
+``c_owed_full`` show them instead, and the proofs hold for them regardless.
+The data of a completion (counts, configuration and buckets) comes from free
+inputs here, so these jobs prove only that it is passed through at the head
+of the queue, not that it is right, which the counter and meter checkers do
+in simulation. The hand-over of a software operation from its slot to its
+write cycle is modelled in ``dem_sfu_cmd_formal``, not proved, and the top's
+checker (``a_completion_for_op``) holds it in simulation. Everything is
+proved at the formal size only.
