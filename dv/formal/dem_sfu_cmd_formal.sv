@@ -218,10 +218,9 @@ module dem_sfu_cmd_formal (
   // Top level stand-in
   // The stamp counts accept edges from the reset, as in the top. Init may
   // end at any edge and stays done until reset, which covers the sweep of
-  // every size. An idle input cycle takes the offered operation, which
-  // sfu_slot_top proves of the top, and a software operation reaches its
-  // write cycle CPL_CYCLES edges later, as the top's checker holds in
-  // simulation.
+  // every size. An idle input cycle takes the offered operation, and a
+  // software operation reaches its write cycle CPL_CYCLES edges later, as
+  // sfu_slot_top proves of the top.
   assign cmd_in_idle = rst_n && !in_valid;
   assign cmd_op_take = cmd_in_idle && cmd_op_valid;
 

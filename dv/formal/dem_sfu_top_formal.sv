@@ -26,6 +26,8 @@ module dem_sfu_top_formal (
   localparam integer QUIET_CYCLES = SFU_SLOT_GAP - 1;
   localparam [SFU_STAMP_BITS-1:0] INIT_LAST = SFU_INIT_CYCLES - 1;
   localparam integer PTR_BITS = $clog2(SFU_CMDQ_DEPTH);
+  // From the cycle an operation is taken to its write cycle
+  localparam integer CPL_CYCLES = SFU_STAGE_W + 1;
   localparam integer INDEX_BITS =
       (SFU_CTR_INDEX_BITS > SFU_MTR_INDEX_BITS) ? SFU_CTR_INDEX_BITS : SFU_MTR_INDEX_BITS;
   localparam integer OP_DATA_BITS =
@@ -226,6 +228,33 @@ module dem_sfu_top_formal (
     taken_kind  <= u_top.u_cmd.cmd_issue_kind;
   end
 
+  // Software operations on the spine, from their slot to their write cycle
+  logic [CPL_CYCLES-1:0] flight_valid;
+  logic [SFU_KIND_BITS-1:0] flight_kind[CPL_CYCLES];
+  logic [SFU_TAG_BITS-1:0] flight_tag[CPL_CYCLES];
+  logic [SFU_STAMP_BITS-1:0] flight_stamp[CPL_CYCLES];
+
+  always_ff @(posedge clk or negedge accepting) begin
+    if (!accepting) begin
+      flight_valid <= '0;
+    end else begin
+      flight_valid <= {
+        flight_valid[CPL_CYCLES-2:0], u_top.u_cmd.cmd_issue_valid && !refresh_due && idle
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flight_kind[0]  <= u_top.u_cmd.cmd_issue_kind;
+    flight_tag[0]   <= u_top.u_cmd.cmd_issue_tag;
+    flight_stamp[0] <= edge_stamp;
+    for (int stage = 1; stage < CPL_CYCLES; stage++) begin
+      flight_kind[stage]  <= flight_kind[stage-1];
+      flight_tag[stage]   <= flight_tag[stage-1];
+      flight_stamp[stage] <= flight_stamp[stage-1];
+    end
+  end
+
   logic [SFU_KIND_BITS-1:0] kind_a;
   logic [CQ_BITS-1:0] cmdq_held[SFU_CMDQ_DEPTH];
 
@@ -262,6 +291,30 @@ module dem_sfu_top_formal (
       end
       if (!refresh_taken && !software_taken && !packet_taken) begin
         assert (kind_a == SFU_KIND_NONE);
+      end
+
+      // A software operation is handed to the command unit as a completion
+      // in its write cycle, with its kind, tag and slot stamp, and nothing
+      // else is
+      assert (u_top.cmd_cpl_valid == flight_valid[CPL_CYCLES-1]);
+      if (flight_valid[CPL_CYCLES-1]) begin
+        assert (u_top.top_kind_w == flight_kind[CPL_CYCLES-1]);
+        assert (u_top.top_tag_w == flight_tag[CPL_CYCLES-1]);
+        assert (u_top.top_stamp_w == flight_stamp[CPL_CYCLES-1]);
+      end
+
+      // Induction lemmas: the spine carries the operations in flight
+      for (int stage = 0; stage < CPL_CYCLES; stage++) begin
+        if (accepting) begin
+          assert (flight_valid[stage] ==
+                  ((u_top.top_kind_stage[stage] >= SFU_KIND_CTR_READ) &&
+                   (u_top.top_kind_stage[stage] <= SFU_KIND_MTR_READ)));
+        end
+        if (flight_valid[stage]) begin
+          assert (u_top.top_kind_stage[stage] == flight_kind[stage]);
+          assert (u_top.top_tag_stage[stage] == flight_tag[stage]);
+          assert (u_top.top_stamp_stage[stage] == flight_stamp[stage]);
+        end
       end
 
       // Induction lemmas: the design's reset, stamp, init, refresh walk and
