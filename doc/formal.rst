@@ -579,7 +579,7 @@ completion are free inputs. The top level is replaced by a stand-in with the
 top's rules: the stamp counts accept edges from reset, an idle input cycle
 takes whatever the unit offers, and a software operation is handed back as a
 completion eight edges after its slot, as on the spine. The job
-``sfu_slot_top`` proves the first two rules on the real top (below).
+``sfu_slot_top`` proves the last two rules on the real top (below).
 
 Next to the design the harness keeps a reference model written from the
 interface specification's "Placement of operations", "Refresh" and "Slot
@@ -648,6 +648,12 @@ until it is taken.
        ``a_cplq_level``, ``a_cpl_push_slot``, ``a_cpl_push_answer``,
        ``a_cpl_head``), ``a_cplq_push``, ``a_ansq_push`` and
        ``dem_fifo_sva`` on the three queues
+   * - A software operation taken in an idle input cycle is handed to the
+       command unit as a completion eight edges later, with its kind, tag
+       and slot stamp, and nothing else is
+     - ``sfu_slot_top``
+     - ``a_completion_for_op``, ``a_no_stray_completion`` in
+       ``dem_sfu_top_sva``, and ``a_cpl_handover``
    * - B and R are held unchanged until taken, one write and one read are
        taken at a time, every write is answered two cycles after its last
        half and every read three cycles after its address, no response
@@ -671,10 +677,14 @@ wrappers' behavioural model standing in for every memory, and free inputs
 on every port. It counts edges from the reset as the specification does
 (the internal reset releases after edge 2, and cycles before edge 3 count as
 idle input cycles) and rebuilds the refresh walk from that count alone, so
-the slot request rule is checked against the port's own history. Its lemmas
-tie the reset synchronizer, the stamp, the init flag, the refresh flags and
-the request gap counter to that history, and the command queue entries that
-passed the checks to a software opcode.
+the slot request rule is checked against the port's own history. It also
+proves the hand-over that the command unit's harness models: every software
+operation taken in an idle input cycle reaches the command unit as a
+completion eight edges later with its kind, tag and slot stamp, and nothing
+else does. Its lemmas tie the reset synchronizer, the stamp, the init flag,
+the refresh flags and the request gap counter to that history, the spine's
+kind, tag and stamp registers to the operations in flight, and the command
+queue entries that passed the checks to a software opcode.
 
 Progress
 ~~~~~~~~
@@ -741,10 +751,14 @@ Every job below passed. Each proof is unbounded, by k-induction with the
 lemmas above; no job is bounded. The cover tasks run to the depth given,
 from reset. The times are wall-clock times on the shared machine, two jobs
 at a time, from one run of ``dv/formal/run_formal.py`` on these five jobs,
-which took a minute in all. As a check that the slot proof can fail, it was
-also run on a copy of the command unit whose request gap was one cycle
-short. Its induction step failed at depth 6, so the job ended UNKNOWN,
-which the runner counts as a failure.
+which took 80 seconds in all.
+
+As a check that the proofs can fail, three jobs were also run on copies of
+the command unit with one line changed: ``sfu_slot`` with a request gap one
+cycle short, ``sfu_queues`` with the answer queue popped in a cycle that
+also pushes a slot's completion, and ``sfu_progress`` with a waiting REFRESH
+forgotten after one cycle. Each ended UNKNOWN, because its induction step
+failed at depth 6, and the runner counts that as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -759,24 +773,24 @@ which the runner counts as a failure.
      - 19 s
    * - ``sfu_slot_top``
      - slot request rule at the port, injection at the first idle input
-       cycle
+       cycle, completion hand-over
      - k-induction, depth 4, and covers to depth 40
-     - 7 s
+     - 21 s
    * - ``sfu_queues``
      - nothing lost, repeated or changed in the command, answer and
        completion queues
      - k-induction, depth 6
-     - 60 s
+     - 68 s
    * - ``sfu_axil``
      - AXI4-Lite responses held, one response per request, SLVERR on a full
        command queue
      - k-induction, depth 6
-     - 6 s
+     - 11 s
    * - ``sfu_progress``
      - placement of REFRESH and software operations, drops only when
        starved, and the refresh bound under the supply
      - k-induction, depth 6, in both tasks, and covers to depth 56
-     - 22 s
+     - 28 s
 
 The covers of ``sfu_slot`` reach a slot request for a software operation
 alone and one for a waiting REFRESH (both at step 16), an operation
@@ -801,7 +815,4 @@ not formal covers; the simulation covers ``c_meet_doorbell_full`` and
 The data of a completion (counts, configuration and buckets) comes from free
 inputs here, so these jobs prove only that it is passed through at the head
 of the queue, not that it is right, which the counter and meter checkers do
-in simulation. The hand-over of a software operation from its slot to its
-write cycle is modelled in ``dem_sfu_cmd_formal``, not proved, and the top's
-checker (``a_completion_for_op``) holds it in simulation. Everything is
-proved at the formal size only.
+in simulation. Everything is proved at the formal size only.
