@@ -579,7 +579,7 @@ completion are free inputs. The top level is replaced by a stand-in with the
 top's rules: the stamp counts accept edges from reset, an idle input cycle
 takes whatever the unit offers, and a software operation is handed back as a
 completion eight edges after its slot, as on the spine. The job
-``sfu_slot_top`` proves the last two rules on the real top (below).
+``sfu_slot_top`` proves these rules on the real top (below).
 
 Next to the design the harness keeps a reference model written from the
 interface specification's "Placement of operations", "Refresh" and "Slot
@@ -607,16 +607,20 @@ Assumptions, each with its reason:
   refresh bound. Every other task leaves the packet port free.
 
 The model and the design are tied by lemmas, which every job checks as
-assertions: the queue levels, the issue register and the completions owed
-equal the model's counts; the pointers of each queue are its level apart;
-every held command queue entry carries the model's verdict, and one that
-passed the checks has a software opcode; the refresh flags and the walk's
-meter match; the request gap counter equals the run of quiet cycles (up to
-14); the AXI4-Lite slave's held flags, perform and reply cycles match the
-history of the port; and the register file's write select agrees with the
-write address. The tracked operation adds lemmas on its place: the queue
-entry at its position, the spine stage that carries it, and its stamp, zero
-until it is taken.
+assertions:
+
+* The queue levels, the issue register and the completions owed equal the
+  model's counts, and the pointers of each queue are its level apart.
+* Every held command queue entry carries the model's verdict, and one that
+  passed the checks has a software opcode, as has the issue register.
+* The refresh flags and the walk's meter match the model.
+* The request gap counter equals the run of quiet cycles, up to 14.
+* The AXI4-Lite slave's held flags, perform and reply cycles match the
+  history of the port, and the register file's write select agrees with
+  the write address.
+* The tracked operation is where the model says: the queue entry at its
+  position, or the spine stage that carries it, holds its fields, and its
+  stamp is zero until it is taken.
 
 .. list-table::
    :header-rows: 1
@@ -712,11 +716,15 @@ cycles longer than that between two visits, because each REFRESH may run
 anywhere in its period. The ``supply_cover`` task reaches a gap of exactly 39
 cycles, so the bound is tight.
 
-Its lemmas: a waiting REFRESH fell due at a tick after init, so the stamp
-less its wait is a multiple of P; with the supply, the packet run stays
-below P; and for every meter, its age plus the latest cycle at which its
-next REFRESH can run (its place in the walk in periods, plus the time to
-the next tick or what is left of the current wait) stays within the bound.
+Its lemmas:
+
+* A waiting REFRESH fell due at a tick after init, so the stamp less its
+  wait is a multiple of P.
+* With the supply, the run of packets stays below P.
+* For every meter, its age plus the latest cycle at which its next REFRESH
+  can run stays within the bound. That latest cycle is its place in the
+  walk in periods, plus the time to the next tick or what is left of the
+  current wait.
 
 .. list-table::
    :header-rows: 1
