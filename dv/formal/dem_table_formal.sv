@@ -147,6 +147,12 @@ module dem_table_formal (
 `ifdef DEM_FORMAL_SCENARIO_SWAP
   `define DEM_FORMAL_SCENARIO
 `endif
+`ifdef DEM_FORMAL_SCENARIO_SPARE
+  `define DEM_FORMAL_SCENARIO
+`endif
+`ifdef DEM_FORMAL_SCENARIO_PAUSE
+  `define DEM_FORMAL_SCENARIO
+`endif
 
   wire engine_rst_n = dut.u_upd.rst_n;
   wire op_taken = dut.u_upd.cmd_op_valid && dut.u_upd.upd_op_ready;
@@ -183,7 +189,8 @@ module dem_table_formal (
   // The scenarios run past SET_KEYS slots, but an INSERT of a key that is
   // not present takes a PROBE and a WRITE at least, because FULL without a
   // WRITE needs a full stash. The eight slots of the placement jobs thus
-  // use at most four keys and the migration jobs one.
+  // use at most four keys, the migration jobs one and the spare jobs two.
+  // The pause jobs fix their keys.
 `endif
 
 `ifdef DEM_FORMAL_NO_LOOKUPS
@@ -295,6 +302,133 @@ module dem_table_formal (
       assume (dut.u_upd.cmd_op_valid);
     end
   end
+`endif
+
+`ifdef DEM_FORMAL_SCENARIO_SPARE
+  // Spare scenario: two INSERTs, then a REHASH of an active way into the
+  // spare, and no command after it. The second key can make the other active
+  // way's candidate bucket fuller than the spare's, or hold the moving key's
+  // digest there, so the walk can place its entry in the spare. LOADPOLY is
+  // left out, because the stand-in's LOADPOLY changes nothing and the
+  // spare's hash is free from the start.
+  reg [1:0] spare_taken;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      spare_taken <= 2'd0;
+    end else if (op_taken && spare_taken != 2'd3) begin
+      spare_taken <= spare_taken + 2'd1;
+    end
+  end
+
+  always @(*) begin
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (spare_taken != 2'd3);
+      if (spare_taken != 2'd2) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_INSERT);
+      end else begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+        assume (dut.u_upd.cmd_op_way < DEM_WAYS && dut.u_upd.cmd_op_way != dut.u_upd.upd_spare);
+        assume (dut.u_upd.cmd_op_to == dut.u_upd.upd_spare);
+      end
+    end
+    if (command_wanted && spare_taken != 2'd3) begin
+      assume (dut.u_upd.cmd_op_valid);
+    end
+  end
+`endif
+
+`ifdef DEM_FORMAL_SCENARIO_PAUSE
+  // Pause scenario: six INSERTs, which can fill both active ways' candidate
+  // buckets and the four stash entries, a REHASH of an active way into the
+  // spare, one INSERT while the walk runs, which can take the moving key's
+  // digest in the spare, then a DELETE and the same REHASH again, and no
+  // command after them. Keys, actions, the from way and the hash stay free
+  // unless fixed below.
+  localparam integer PAUSE_COMMANDS = 10;
+  localparam integer PAUSE_REHASH = 6;
+  localparam integer PAUSE_DELETE = 8;
+  localparam integer PAUSE_RESUME = 9;
+
+  reg [3:0] pause_taken;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      pause_taken <= 4'd0;
+    end else if (op_taken && pause_taken != PAUSE_COMMANDS) begin
+      pause_taken <= pause_taken + 4'd1;
+    end
+  end
+
+  // The DELETE waits until the walk has paused or ended, so that room is
+  // made only after the pause. A DELETE while the walk runs is a command
+  // between moves, which is another scenario.
+  wire pause_walk_running = dut.u_upd.upd_mig_state == DEM_MIG_RUNNING;
+  wire pause_held = pause_taken == PAUSE_DELETE && pause_walk_running;
+
+  always @(*) begin
+    if (dut.u_upd.cmd_op_valid) begin
+      assume (pause_taken != PAUSE_COMMANDS);
+      assume (!pause_held);
+      if (pause_taken == PAUSE_REHASH) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+        assume (dut.u_upd.cmd_op_way < DEM_WAYS && dut.u_upd.cmd_op_way != dut.u_upd.upd_spare);
+        assume (dut.u_upd.cmd_op_to == dut.u_upd.upd_spare);
+      end else if (pause_taken == PAUSE_DELETE) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_DELETE);
+      end else if (pause_taken == PAUSE_RESUME) begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_REHASH);
+        assume (dut.u_upd.cmd_op_way == dut.u_upd.upd_mig_from);
+        assume (dut.u_upd.cmd_op_to == dut.u_upd.upd_spare);
+      end else begin
+        assume (dut.u_upd.cmd_op_opcode == DEM_OP_INSERT);
+      end
+    end
+    if (command_wanted && pause_taken != PAUSE_COMMANDS && !pause_held) begin
+      assume (dut.u_upd.cmd_op_valid);
+    end
+  end
+
+`ifdef DEM_FORMAL_PAUSE_FIXED
+  // Fixed values for the pause jobs: key n of the set is n + 1, every key
+  // has bucket 1 in way 0, 2 in way 1 and 3 in the spare, with one digest
+  // per way, the six INSERTs use the first six keys in order and every
+  // later command the seventh, the REHASH moves way 0 and actions are 0.
+  // Then the first key goes to way 0, the second to way 1, the next four to
+  // the stash, and the seventh, taken just after the REHASH, to the spare.
+  // The walk's move of the first key finds no room, so the walk pauses. The DELETE then
+  // frees the spare slot, and the resumed walk moves the first key there.
+  // The pause lies past cycle 450, and with only the hash pattern fixed the
+  // cover search already took 13 seconds a step at step 146, so only this
+  // one trace of the scenario is checked, with lookups still free in every
+  // cycle.
+  localparam integer FIXED_KEYS = 7;
+  localparam integer FIXED_LAST = FIXED_KEYS - 1;
+  localparam [ENTRY_BITS-1:0] FIXED_ENTRY_0 = {16'h1111, 2'd1};
+  localparam [ENTRY_BITS-1:0] FIXED_ENTRY_1 = {16'h2222, 2'd2};
+  localparam [ENTRY_BITS-1:0] FIXED_ENTRY_2 = {16'h3333, 2'd3};
+  integer fixed_index;
+
+  always @(*) begin
+    for (fixed_index = 0; fixed_index < FIXED_KEYS; fixed_index = fixed_index + 1) begin
+      assume (dut.u_hash.hash_key_set[fixed_index*DEM_KEY_BITS+:DEM_KEY_BITS] == fixed_index + 1);
+      assume (dut.u_hash.g_way[0].hash_set_entries[fixed_index*ENTRY_BITS+:ENTRY_BITS] == FIXED_ENTRY_0);
+      assume (dut.u_hash.g_way[1].hash_set_entries[fixed_index*ENTRY_BITS+:ENTRY_BITS] == FIXED_ENTRY_1);
+      assume (dut.u_hash.g_way[2].hash_set_entries[fixed_index*ENTRY_BITS+:ENTRY_BITS] == FIXED_ENTRY_2);
+    end
+    if (dut.u_upd.cmd_op_valid) begin
+      if (pause_taken < FIXED_LAST) begin
+        assume (dut.u_upd.cmd_op_key == pause_taken + 1);
+      end else begin
+        assume (dut.u_upd.cmd_op_key == FIXED_KEYS);
+      end
+      if (pause_taken == PAUSE_REHASH) begin
+        assume (dut.u_upd.cmd_op_way == 0);
+      end
+      assume (dut.u_upd.cmd_op_action == {DEM_ACTION_BITS{1'b0}});
+    end
+  end
+`endif
 `endif
 
   // Table as lookups see it. A WRITE slot writes the bucket memories at _f,
@@ -518,27 +652,65 @@ module dem_table_formal (
   wire move_lands = write_at_d && dut.u_upd.u_write.upd_vacate_valid;
   wire role_swap = dut.u_upd.upd_fin_end && !dut.u_upd.upd_end_paused;
 
+  // Moves into the spare, and the pause and resume of the walk
+  wire spare_move_lands = move_lands && dut.u_upd.u_write.upd_target_valid &&
+      dut.u_upd.u_write.upd_target_way == dut.u_upd.upd_spare;
+  wire stash_full = dut.key_stash_count == DEM_STASH_ENTRIES;
+  wire walk_pauses = dut.u_upd.upd_fin_end && dut.u_upd.upd_end_paused;
+  wire walk_resumes = dut.u_upd.upd_role_resume;
+  reg walk_resumed;
+  wire [5:0] pause_events;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      walk_resumed <= 1'b0;
+    end else if (walk_resumes) begin
+      walk_resumed <= 1'b1;
+    end
+  end
+
   // The tracked key moved by the walk, and tracked lookups in flight across
-  // the role swap
+  // the role swap or a move into the spare
   reg tracked_moved;
+  reg tracked_in_spare;
   reg swap_crossed[1:RES_DELAY];
+  reg spare_crossed[1:RES_DELAY];
 
   always @(posedge clk) begin
     if (!engine_rst_n) begin
       tracked_moved <= 1'b0;
+      tracked_in_spare <= 1'b0;
       for (stage = 1; stage <= RES_DELAY; stage = stage + 1) begin
-        swap_crossed[stage] <= 1'b0;
+        swap_crossed[stage]  <= 1'b0;
+        spare_crossed[stage] <= 1'b0;
       end
     end else begin
       if (move_lands && dut.u_upd.upd_op_key == tracked_key) begin
         tracked_moved <= 1'b1;
       end
-      swap_crossed[1] <= role_swap;
+      if (spare_move_lands && dut.u_upd.upd_op_key == tracked_key) begin
+        tracked_in_spare <= 1'b1;
+      end
+      swap_crossed[1]  <= role_swap;
+      spare_crossed[1] <= spare_move_lands && dut.u_upd.upd_op_key == tracked_key;
       for (stage = 2; stage <= RES_DELAY; stage = stage + 1) begin
         swap_crossed[stage] <= swap_crossed[stage-1] || role_swap;
+        spare_crossed[stage] <= spare_crossed[stage-1] ||
+            (spare_move_lands && dut.u_upd.upd_op_key == tracked_key);
       end
     end
   end
+
+  // Pause scenario events, one per task of its reach job, because each task
+  // searches only a few steps around its own event
+  assign pause_events = {
+    tracked_history[RES_DELAY] && spare_crossed[RES_DELAY] && walk_resumed && res_valid && res_hit,
+    role_swap && walk_resumed,
+    move_lands && walk_resumed,
+    walk_resumes,
+    walk_pauses,
+    stash_full
+  };
 
   always @(*) begin
     if (checks_on) begin
@@ -549,6 +721,19 @@ module dem_table_formal (
 `ifdef DEM_FORMAL_SCENARIO_SWAP
       cover (role_swap);
       cover (tracked_history[RES_DELAY] && swap_crossed[RES_DELAY] && res_valid && res_hit);
+`endif
+`ifdef DEM_FORMAL_SCENARIO_SPARE
+`ifndef DEM_FORMAL_EVENTS_SWAP
+      cover (spare_move_lands);
+      cover (tracked_history[RES_DELAY] && spare_crossed[RES_DELAY] && res_valid && res_hit);
+`else
+      cover (role_swap && tracked_in_spare);
+      cover (tracked_history[RES_DELAY] && swap_crossed[RES_DELAY] && tracked_in_spare &&
+             res_valid && res_hit);
+`endif
+`endif
+`ifdef DEM_FORMAL_SCENARIO_PAUSE
+      cover (pause_events[`DEM_FORMAL_PAUSE_EVENT]);
 `endif
 `ifdef DEM_FORMAL_SCENARIO_MOVE
 `ifndef DEM_FORMAL_EVENTS_SWAP
