@@ -86,14 +86,33 @@ only its own scenario.
   no command after it, over a set of two keys. The walk moves the key and
   swaps the roles, and lookups of the key run across both. The key is the
   only entry, so its move goes to the other active way, which ties with the
-  empty spare and has the lower number. A second INSERT could send it to the
-  spare instead, but adds five slots and puts the swap past the depth.
+  empty spare and has the lower number. The spare scenario adds the second
+  INSERT that sends it to the spare instead.
 * Swap (``DEM_FORMAL_SCENARIO_SWAP``): a REHASH of either active way into
   the spare first, then one INSERT while the walk runs, and no command
   after it, over a set of two keys. The old way is empty, so the walk only
   scans its four buckets and the roles swap 48 cycles sooner than after a
   move, while lookups of the key, placed in the other active way, run
   across the swap.
+* Spare (``DEM_FORMAL_SCENARIO_SPARE``): two INSERTs, then a REHASH of
+  either active way into the spare, and no command after it, over a set of
+  two keys. The second key can fill the moving key's candidate bucket in
+  the other active way, or hold its digest there, so the walk places the
+  moving key in the spare. For example, when both keys have the same bucket
+  in way 0, the second INSERT goes to way 1, and a REHASH of way 1 finds
+  way 0's bucket fuller than the spare's. LOADPOLY is left out, because the
+  stand-in's LOADPOLY changes nothing and the spare's hash is free anyway.
+* Pause (``DEM_FORMAL_SCENARIO_PAUSE``): six INSERTs, a REHASH of either
+  active way into the spare, one INSERT while the walk runs, then a DELETE,
+  the same REHASH again to resume, and no command after them. The DELETE
+  waits until the walk has paused or ended, because a DELETE between moves
+  is another case. With one bucket and digest per way for every key, the
+  first key goes to way 0 and the second to way 1, and the next four find
+  no eligible bucket and no victim that can move, so they fill the stash.
+  The INSERT during the walk can only go to the spare, where it takes the
+  first key's digest, so the move of the first key finds no room and the
+  walk pauses with STASHFULL. The DELETE of that spare entry makes room, and
+  the resumed walk moves the first key into the spare and swaps the roles.
 
 The scenario jobs also restrict the rest of the run, each restriction
 commented in the harness with its reason:
@@ -114,12 +133,28 @@ commented in the harness with its reason:
   WRITE at least (FULL without a WRITE needs a full stash), so the eight
   slots of a placement run use at most four keys. The migration jobs have
   a set of two keys, one for their INSERT and one that the tracked key may
-  be instead.
+  be instead, and the spare jobs a set of two keys for their two INSERTs.
+* The pause jobs fix every value as in the example above
+  (``DEM_FORMAL_PAUSE_FIXED``): key n of the set is n + 1, every key has
+  bucket 1 in way 0, 2 in way 1 and 3 in the spare, with one digest per
+  way, the commands use the keys in order, the REHASH moves way 0 and every
+  action is 0. Only the lookups of the first key stay free. The pause lies
+  past cycle 450, and even with the hash pattern fixed and its values free,
+  the cover search took 13 seconds a step by step 146. These jobs therefore
+  check one command and hash trace, in which the table properties amount to
+  a simulation, while the lookups are checked in every pattern of cycles.
 
 A cover job under the same assumptions shows that each scenario reaches its
 events (the write of a relocation, of a stash entry and of a move landing in
 the key banks, the role swap, and a lookup of the moved key accepted before
 the swap that hits after it) and the cycle at which each is first reached.
+For the spare scenario these are a move landing in the spare, a lookup of
+the key accepted before that move that hits after it, the role swap after
+the move and a lookup of the moved key across the swap. For the pause
+scenario they are a full stash, the pause, the resume, the move landing
+after the resume, a lookup of the moving key accepted before that move that
+hits after it, and the role swap, each in its own task, because a task
+searches only a few steps before its event.
 The results below give each proof's depth and the events within it.
 
 .. list-table::
@@ -427,6 +462,40 @@ given. Every job listed passed.
      - cover, depth 95 to 130
      - role swap (113), lookup of the key across the swap (115)
      - 2 min (115 s)
+   * - ``table_spare``
+     - as ``table_buckets`` and ``table_keys``
+     - spare
+     - BMC, depth 135
+     - move into the spare (125)
+     - 32 min (1,941 s)
+   * - ``table_spare_lookup``
+     - as ``table_lookup``
+     - spare
+     - BMC, depth 135
+     - move into the spare (125), lookup of the key across it (126)
+     - 10 min (613 s)
+   * - ``table_spare_reach``
+     - cover of the events
+     - spare
+     - cover, depth 100 to 140 and 180 to 215
+     - move into the spare (125), lookup of the key across it (126), role
+       swap after it (193), lookup of the moved key across the swap (195)
+     - 9 min (132 s and 435 s)
+   * - ``table_pause_lookup``
+     - as ``table_lookup``
+     - pause, one fixed trace
+     - BMC, depth 590
+     - full stash (333), pause (453), resume (479), move into the spare
+       (525), role swap (577)
+     - 6 min (332 s)
+   * - ``table_pause_reach``
+     - cover of the events
+     - pause, one fixed trace
+     - cover, six tasks, each from five or six steps before its event
+     - full stash (333), pause (453), resume (479), move into the spare
+       after the resume (525), lookup of the key across that move (526),
+       role swap (577)
+     - 17 min (104 s to 210 s a task)
 
 The cycle of a relocation, stash entry or move is the one in which its key
 bank write lands, and the lookup across the swap is counted at its result.
@@ -440,7 +509,15 @@ times are the times at which it passed them, before it was stopped. Only
 role swap after a move, are reached by the reach jobs but lie past the
 proofs' depths. The swap scenario exists to
 bring a role swap, with a present key looked up across it, within a
-proof's depth.
+proof's depth. The spare and pause jobs ran to their own depths, one or two
+at a time beside other work.
+The pause proof uses ``abc bmc3``, which went through the fixed trace in
+under a second a step with its three lookup assertions. With the table
+properties as well (196 assertions, each solved on its own in every step)
+it took 9 seconds a step by step 44, and without lookups 8.5 seconds a step
+by step 62, and both runs were stopped. The spare proofs use ``abc bmc3``
+too, because with yices ``table_spare`` sat in step 59 for over four
+minutes.
 The engines were compared on the placement proof. With reset and command
 timing free, ``abc bmc3`` and ``smtbmc`` with yices both slowed to 30 to 100
 seconds a step before step 60, far too slow for depth 145. With the
@@ -546,17 +623,31 @@ simulation, and no proof runs at full size.
 With any command sequence the table proofs reach two table writes.
 Relocation, a migration move and a role swap are proved only in the
 scenarios above, to their depths: a relocation by ``table_place``, the move
-of a lone key by ``table_move`` and ``table_move_lookup``, and a role swap
-with a present key looked up across it by ``table_swap`` and
-``table_swap_lookup``, whose walk moved nothing. A stash entry, and the swap
-after a move with the moved key looked up across it (the case of DR2), are
-reached by the reach jobs but lie past every proof's depth. Note that the
-walk scans the old bucket once more after its last move, so the swap comes
-more than 16 cycles after that move's WRITE slot, and no lookup is in flight
-across both. No proof has a move into the spare (a lone key moves to the
-other active way), a relocation or stash entry during a migration, a walk
-that pauses with STASHFULL or resumes, a DELETE or MODIFY between moves, or
-a lookup across a relocation. These cases are covered by the simulation
-checker in the migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
+of a lone key by ``table_move`` and ``table_move_lookup``, a move that can
+land in the spare by ``table_spare`` and ``table_spare_lookup``, and a role
+swap with a present key looked up across it by ``table_swap`` and
+``table_swap_lookup``, whose walk moved nothing. With free keys and hash, a
+stash entry and the swap after a move with the moved key looked up across
+it (the case of DR2) are reached by the reach jobs but lie past every
+proof's depth. In the spare scenario the swap comes at cycle 193, and a run
+of ``table_spare_lookup`` to depth 205 passed step 137 in 14 minutes, took
+five minutes for step 135 alone, and was stopped in step 138. Note that
+the walk scans the old bucket once more after its last move, so the swap
+comes more than 16 cycles after that move's WRITE slot, and no lookup is in
+flight across both.
+
+A walk that pauses with STASHFULL and resumes is checked only along the one
+fixed trace of the pause jobs, and only for lookups: ``table_pause_lookup``
+shows at most one hit, and exactly one for the moving key, in every pattern
+of lookups across the full stash, the pause, the DELETE, the resume, the
+move into the spare and the role swap 52 cycles after it, so along this
+one trace the moved key is also looked up across the swap (DR2). The table
+properties along that trace (digests, occupancy, one copy of every key) were
+run only to step 62 of 590 before the run was stopped, and along one trace
+they would only repeat a simulation. No proof has a relocation or stash
+entry during a migration, a pause with free keys or hash, a DELETE or
+MODIFY between the moves of a running walk, or a lookup across a
+relocation. These cases are covered by the simulation checker in the
+migration tests (``rehash_swap_dr2``, ``rehash_stashfull``,
 ``rehash_fill85_dr3``, ``rehash_fill90_dr3``). The AXI4-Lite slave and the
 command unit's own checks are outside these jobs.
