@@ -515,7 +515,7 @@ The pause proof uses ``abc bmc3``, which went through the fixed trace in
 under a second a step with its three lookup assertions. With the table
 properties as well (196 assertions, each solved on its own in every step)
 it took 9 seconds a step by step 44, and without lookups 8.5 seconds a step
-by step 62, and both runs were stopped. The spare proofs use ``abc bmc3``
+by step 63, and both runs were stopped. The spare proofs use ``abc bmc3``
 too, because with yices ``table_spare`` sat in step 59 for over four
 minutes.
 The engines were compared on the placement proof. With reset and command
@@ -643,7 +643,7 @@ of lookups across the full stash, the pause, the DELETE, the resume, the
 move into the spare and the role swap 52 cycles after it, so along this
 one trace the moved key is also looked up across the swap (DR2). The table
 properties along that trace (digests, occupancy, one copy of every key) were
-run only to step 62 of 590 before the run was stopped, and along one trace
+run only to step 63 of 590 before the run was stopped, and along one trace
 they would only repeat a simulation. No proof has a relocation or stash
 entry during a migration, a pause with free keys or hash, a DELETE or
 MODIFY between the moves of a running walk, or a lookup across a
