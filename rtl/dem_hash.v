@@ -48,6 +48,12 @@ module dem_hash (
   localparam [BOOT_BITS-1:0] BOOT_WAIT = 2'd1;
   localparam [BOOT_BITS-1:0] BOOT_READY = 2'd2;
 
+  // Ways of the default configurations
+  localparam [DEM_WAY_BITS-1:0] BOOT_WAY_ISO_HDLC = 3'd0;
+  localparam [DEM_WAY_BITS-1:0] BOOT_WAY_ISCSI = 3'd1;
+  localparam [DEM_WAY_BITS-1:0] BOOT_WAY_BASE91_D = 3'd2;
+  localparam [DEM_WAY_BITS-1:0] BOOT_WAY_AIXM = 3'd3;
+
   localparam [DEM_DEGREE_BITS-1:0] DEFAULT_DEGREE = 6'd32;
   localparam integer LAST_WAY_INDEX = DEM_WAYS - 1;
   localparam [DEM_WAY_BITS-1:0] LAST_WAY = LAST_WAY_INDEX[DEM_WAY_BITS-1:0];
@@ -81,28 +87,28 @@ module dem_hash (
   always @(*) begin
     case (hash_boot_way)
       // CRC-32/ISO-HDLC
-      3'd0: begin
+      BOOT_WAY_ISO_HDLC: begin
         hash_boot_poly = 32'h04C1_1DB7;
         hash_boot_init = 32'hFFFF_FFFF;
         hash_boot_xorout = 32'hFFFF_FFFF;
         hash_boot_reflect = 1'b1;
       end
       // CRC-32/ISCSI
-      3'd1: begin
+      BOOT_WAY_ISCSI: begin
         hash_boot_poly = 32'h1EDC_6F41;
         hash_boot_init = 32'hFFFF_FFFF;
         hash_boot_xorout = 32'hFFFF_FFFF;
         hash_boot_reflect = 1'b1;
       end
       // CRC-32/BASE91-D
-      3'd2: begin
+      BOOT_WAY_BASE91_D: begin
         hash_boot_poly = 32'hA833_982B;
         hash_boot_init = 32'hFFFF_FFFF;
         hash_boot_xorout = 32'hFFFF_FFFF;
         hash_boot_reflect = 1'b1;
       end
       // CRC-32/AIXM
-      3'd3: begin
+      BOOT_WAY_AIXM: begin
         hash_boot_poly = 32'h8141_41AB;
         hash_boot_init = 32'h0000_0000;
         hash_boot_xorout = 32'h0000_0000;

@@ -41,8 +41,9 @@ module dem_hash_builder (
   localparam [STEP_BITS-1:0] STEP_XOROUT = XOROUT_STEP[STEP_BITS-1:0];
   localparam [STEP_BITS-1:0] CHUNK_COLS = DEM_CHUNK_BITS[STEP_BITS-1:0];
 
-  localparam BUILD_IDLE = 1'b0;
-  localparam BUILD_RUN = 1'b1;
+  localparam integer BUILD_STATE_BITS = 1;
+  localparam [BUILD_STATE_BITS-1:0] BUILD_IDLE = 1'b0;
+  localparam [BUILD_STATE_BITS-1:0] BUILD_RUN = 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -61,7 +62,7 @@ module dem_hash_builder (
   output reg hash_write_init;
   output reg hash_write_xorout;
 
-  reg hash_build_state;
+  reg [BUILD_STATE_BITS-1:0] hash_build_state;
   reg [STEP_BITS-1:0] hash_step;
   reg [DEM_CRC_BITS-1:0] hash_power;
 
