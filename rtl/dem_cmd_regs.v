@@ -322,6 +322,8 @@ module dem_cmd_regs (
   reg [DEM_ACTION_WORDS-1:0] cmd_action_write;
 
   wire [DEM_AXI_ADDR_BITS-1:0] cmd_wr_offset;
+  wire [DEM_AXI_ADDR_BITS-1:0] cmd_aw_offset;
+  wire [DEM_AXI_ADDR_BITS-1:0] cmd_ar_offset;
   wire cmd_aw_learn;
   reg cmd_wr_learn;
   reg cmd_wr_unmapped;
@@ -350,7 +352,7 @@ module dem_cmd_regs (
     reg [DEM_AXI_ADDR_BITS-1:0] offset;
     integer index;
     begin
-      offset = {word_index, 2'b00};
+      offset = dem_axi_offset(word_index);
       case (offset)
         OFS_ID, OFS_BUILD, OFS_GEOMETRY, OFS_STATUS, OFS_LEVELS, OFS_IRQ_STATUS, OFS_IRQ_ENABLE,
         OFS_CNT_LOOKUP, OFS_CNT_HIT, OFS_CNT_MISS, OFS_CNT_REFUSED, OFS_SEQ, OFS_DESC_OP,
@@ -379,7 +381,7 @@ module dem_cmd_regs (
     reg [DEM_AXI_ADDR_BITS-1:0] offset;
     integer index;
     begin
-      offset = {word_index, 2'b00};
+      offset = dem_axi_offset(word_index);
       read_select = {RD_SELECTS{1'b0}};
       read_select[RD_ID] = (offset == OFS_ID);
       read_select[RD_BUILD] = (offset == OFS_BUILD);
@@ -413,13 +415,16 @@ module dem_cmd_regs (
     end
   endfunction
 
-  assign cmd_wr_offset = {cmd_wr_word, 2'b00};
+  // Byte offsets of the decoded words
+  assign cmd_wr_offset = dem_axi_offset(cmd_wr_word);
+  assign cmd_aw_offset = dem_axi_offset(cmd_aw_word);
+  assign cmd_ar_offset = dem_axi_offset(cmd_ar_word);
 
   // Learn window
-  assign cmd_aw_learn = (LEARN_BUILT != 0) && ({cmd_aw_word, 2'b00} >= OFS_LEARN_FIRST) &&
-      ({cmd_aw_word, 2'b00} <= OFS_LEARN_LAST);
-  assign cmd_ar_learn = (LEARN_BUILT != 0) && ({cmd_ar_word, 2'b00} >= OFS_LEARN_FIRST) &&
-      ({cmd_ar_word, 2'b00} <= OFS_LEARN_LAST);
+  assign cmd_aw_learn = (LEARN_BUILT != 0) && (cmd_aw_offset >= OFS_LEARN_FIRST) &&
+      (cmd_aw_offset <= OFS_LEARN_LAST);
+  assign cmd_ar_learn = (LEARN_BUILT != 0) && (cmd_ar_offset >= OFS_LEARN_FIRST) &&
+      (cmd_ar_offset <= OFS_LEARN_LAST);
 
   assign cmd_lrn_wr_en = cmd_wr_en && cmd_wr_learn;
   assign cmd_lrn_wr_word = cmd_wr_word;
@@ -586,8 +591,8 @@ module dem_cmd_regs (
     end else if (cmd_aw_take) begin
       cmd_wr_learn       <= cmd_aw_learn;
       cmd_wr_unmapped    <= !cmd_aw_learn && !reg_mapped(cmd_aw_word);
-      cmd_wr_at_doorbell <= ({cmd_aw_word, 2'b00} == OFS_DOORBELL);
-      cmd_wr_at_cpl_pop  <= ({cmd_aw_word, 2'b00} == OFS_CPL_POP);
+      cmd_wr_at_doorbell <= (cmd_aw_offset == OFS_DOORBELL);
+      cmd_wr_at_cpl_pop  <= (cmd_aw_offset == OFS_CPL_POP);
     end
   end
 

@@ -252,7 +252,7 @@ module dem_lrn (
     reg [DEM_AXI_ADDR_BITS-1:0] offset;
     integer index;
     begin
-      offset = {word_index, 2'b00};
+      offset = dem_axi_offset(word_index);
       case (offset)
         OFS_EVT_INFO, OFS_EVT_SEQ, OFS_EVT_LOC, OFS_CNT_LRN_CAM_DROP, OFS_CNT_LRN_EVT_DROP,
         OFS_EVT_POP:
@@ -434,7 +434,7 @@ module dem_lrn (
   end
 
   // Profile writes
-  assign lrn_wr_offset = {cmd_lrn_wr_word, 2'b00};
+  assign lrn_wr_offset = dem_axi_offset(cmd_lrn_wr_word);
   assign lrn_wr_profiles = (lrn_wr_offset[OFS_PAGE_LSB+:OFS_PAGE_BITS] == PAGE_PROFILES);
   assign lrn_wr_profile = lrn_wr_offset[OFS_PROFILE_LSB+:PROFILE_BITS];
   assign lrn_wr_field = lrn_wr_offset[OFS_FIELD_LSB+:OFS_FIELD_BITS];
@@ -532,7 +532,7 @@ module dem_lrn (
 
   // Read decode. The address is decoded as it is accepted, a cycle ahead of
   // the read, so that the read mux is a flat AND-OR of registered selects.
-  assign lrn_ar_offset = {cmd_lrn_ar_word, 2'b00};
+  assign lrn_ar_offset = dem_axi_offset(cmd_lrn_ar_word);
   assign lrn_ar_profiles = (lrn_ar_offset[OFS_PAGE_LSB+:OFS_PAGE_BITS] == PAGE_PROFILES);
   assign lrn_ar_field = lrn_ar_offset[OFS_FIELD_LSB+:OFS_FIELD_BITS];
 
