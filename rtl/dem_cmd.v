@@ -413,7 +413,8 @@ module dem_cmd (
       ((cmd_desc_way >= WAY_LIMIT) || (cmd_desc_degree < DEGREE_MIN) ||
        (cmd_desc_degree > DEGREE_MAX))) ||
       ((cmd_desc_opcode == DEM_OP_REHASH) &&
-       ((cmd_desc_way >= WAY_LIMIT) || (cmd_desc_to >= WAY_LIMIT) || (cmd_desc_way == cmd_desc_to)));
+       ((cmd_desc_way >= WAY_LIMIT) || (cmd_desc_to >= WAY_LIMIT) ||
+        (cmd_desc_way == cmd_desc_to)));
 
   // Command queue
   assign cmd_cmdq_push_data[CQ_OPCODE_LSB+:DEM_OPCODE_BITS] = cmd_desc_opcode;

@@ -631,14 +631,16 @@ module dem_cmd_regs (
   always @(*) begin
     cmd_key_next = cmd_key_span;
     for (write_word = 0; write_word < DEM_KEY_WORDS; write_word = write_word + 1) begin
-      cmd_key_write[write_word] = cmd_wr_en && (cmd_wr_word == WORD_DESC_KEY + write_word[WORD_BITS-1:0]);
+      cmd_key_write[write_word] = cmd_wr_en &&
+          (cmd_wr_word == WORD_DESC_KEY + write_word[WORD_BITS-1:0]);
       if (cmd_key_write[write_word]) begin
         cmd_key_next[write_word*DATA_BITS+:DATA_BITS] = cmd_wr_merged;
       end
     end
     cmd_action_next = cmd_action_span;
     for (write_word = 0; write_word < DEM_ACTION_WORDS; write_word = write_word + 1) begin
-      cmd_action_write[write_word] = cmd_wr_en && (cmd_wr_word == WORD_DESC_ACTION + write_word[WORD_BITS-1:0]);
+      cmd_action_write[write_word] = cmd_wr_en &&
+          (cmd_wr_word == WORD_DESC_ACTION + write_word[WORD_BITS-1:0]);
       if (cmd_action_write[write_word]) begin
         cmd_action_next[write_word*DATA_BITS+:DATA_BITS] = cmd_wr_merged;
       end

@@ -54,7 +54,8 @@ module dem_fifo #(
     fifo_head_mux = {WIDTH{1'b0}};
     for (read_entry = 0; read_entry < DEPTH; read_entry = read_entry + 1) begin
       fifo_head_mux = fifo_head_mux |
-          (fifo_store[read_entry*WIDTH+:WIDTH] & {WIDTH{fifo_read_ptr == read_entry[PTR_BITS-1:0]}});
+          (fifo_store[read_entry*WIDTH+:WIDTH] &
+           {WIDTH{fifo_read_ptr == read_entry[PTR_BITS-1:0]}});
     end
   end
 

@@ -149,8 +149,8 @@ module dem_upd_place (
       upd_victim_slot = bkt_kb_addr_d[way*DEM_KB_ADDR_BITS+:DEM_SLOT_BITS];
       for (slot = 0; slot < DEM_SLOTS; slot = slot + 1) begin
         if (upd_victim_slot == slot[DEM_SLOT_BITS-1:0]) begin
-          upd_replace_word[way*DEM_BW_BITS+DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] =
-              bkt_digest_d[way*DEM_DIGEST_BITS+:DEM_DIGEST_BITS];
+          upd_replace_word[way*DEM_BW_BITS+DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS]
+              = bkt_digest_d[way*DEM_DIGEST_BITS+:DEM_DIGEST_BITS];
         end
       end
     end
@@ -227,7 +227,8 @@ module dem_upd_place (
     for (way = 0; way < DEM_WAYS; way = way + 1) begin
       upd_best_way = upd_best_way | ({DEM_WAY_BITS{upd_best[way]}} & way[DEM_WAY_BITS-1:0]);
       upd_best_bucket = upd_best_bucket |
-          ({DEM_BUCKET_BITS{upd_best[way]}} & upd_insert_bucket[way*DEM_BUCKET_BITS+:DEM_BUCKET_BITS]);
+          ({DEM_BUCKET_BITS{upd_best[way]}} &
+           upd_insert_bucket[way*DEM_BUCKET_BITS+:DEM_BUCKET_BITS]);
       upd_best_slot = upd_best_slot |
           ({DEM_SLOT_BITS{upd_best[way]}} & upd_free_slot[way*DEM_SLOT_BITS+:DEM_SLOT_BITS]);
       upd_best_word = upd_best_word |
