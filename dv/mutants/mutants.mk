@@ -28,7 +28,7 @@ mutants-lint:
 mutants-baseline:
 	python3 dv/mutants/run_mutants.py $(mutant_args) --baseline-only
 
-# Equivalence proofs in dv/mutants/eqy, each on both builds
+# Equivalence proofs in dv/mutants/eqy, each in both builds or at each of the stage's sizes
 mutants-eqy:
 	python3 dv/mutants/eqy/run_eqy.py --build $(BUILD)/mutants/eqy --jobs $(MUTANT_EQY_JOBS) \
 	  --timeout $(MUTANT_EQY_TIMEOUT) $(addprefix --id ,$(MUTANT_IDS)) $(addprefix --rev ,$(MUTANT_REV))

@@ -299,18 +299,20 @@ def proof_file(row):
 
 
 def prove_row(row, work, options, outcome):
-    """Run a survivor's eqy proof in both builds and record the verdict.
+    """Run a survivor's eqy proof in each build, or each size of the stateful
+    stage, and record the verdict.
 
     The row counts as equivalent only when every build's proof passes.
     """
     # Imported here because the proof runner imports this module
     if str(MUTANT_DIR / "eqy") not in sys.path:
         sys.path.insert(0, str(MUTANT_DIR / "eqy"))
-    from run_eqy import BUILDS, prove
+    from run_eqy import builds_of, prove
     settings = argparse.Namespace(build=work / "proof", rev=options.rev, jobs=options.eqy_jobs,
                                   eqy=options.eqy, timeout=options.eqy_timeout)
     failed = []
-    for build in BUILDS:
+    builds = builds_of(row)
+    for build in builds:
         passed, seconds, note = prove(row, build, settings)
         outcome["seconds"] += seconds
         if not passed:
@@ -321,7 +323,7 @@ def prove_row(row, work, options, outcome):
     else:
         outcome["result"] = "equivalent"
         outcome["note"] = "; ".join([outcome["note"], f"proved by {proof_file(row).relative_to(ROOT)}"
-                                     f" in {' and '.join(BUILDS)}"]).lstrip("; ")
+                                     f" in {', '.join(builds)}"]).lstrip("; ")
 
 
 # One row

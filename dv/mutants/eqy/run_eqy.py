@@ -18,6 +18,15 @@ from run_mutants import ROOT, TableError, apply_row, read_table  # noqa: E402
 PROOF_DIR = Path(__file__).resolve().parent
 BUILDS = ["flow", "host"]
 
+# The stateful stage has one file list, and its sizes are chosen by a define.
+# A proof of one of its rows reads sizes/size.ys first, which sets the define.
+SFU_SIZES = {"sfu": None, "sfu-narrow": "DEM_SFU_TS_NARROW", "sfu-formal": "DEM_SIZE_FORMAL"}
+
+
+def builds_of(row):
+    """Builds, or for the stateful stage sizes, in which a row is proved."""
+    return list(SFU_SIZES) if row["unit"].startswith("sfu") else BUILDS
+
 
 def copy_rtl(dest, revision=None):
     """Copy rtl/ of the working tree, or of one commit, to dest/rtl."""
@@ -45,8 +54,13 @@ def prove(row, build, options):
     if placement.result != "placed":
         return False, 0.0, where
     (work / "sizes").mkdir()
-    shutil.copyfile(work / "gold" / "rtl" / "include" / build / "dem_build.vh",
-                    work / "sizes" / "dem_build.vh")
+    if build in SFU_SIZES:
+        define = SFU_SIZES[build]
+        (work / "sizes" / "size.ys").write_text(
+            f"verilog_defines -D{define}\n" if define else "# full size\n", encoding="utf-8")
+    else:
+        shutil.copyfile(work / "gold" / "rtl" / "include" / build / "dem_build.vh",
+                        work / "sizes" / "dem_build.vh")
     config = work / f"{row['id']}.eqy"
     shutil.copyfile(PROOF_DIR / f"{row['id']}.eqy", config)
     # Wrappers that a proof reads beside the two copies
@@ -118,7 +132,7 @@ def main():
     failing = False
     lines = ["id\tbuild\tproof\tresult\tseconds\tnote"]
     for name in proofs:
-        for build in BUILDS:
+        for build in builds_of(rows[name]):
             passed, seconds, note = prove(rows[name], build, options)
             result = "equivalent (eqy)" if passed else "not proved"
             failing |= not passed
