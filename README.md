@@ -34,9 +34,13 @@ clone, and every figure below comes from those runs unless it says
 otherwise. No data corruption or hang is known. What was not met, proved or
 run is in the known issues at the end.
 
-Since the release, the exact-match unit's RTL has changed only in where its
-AXI4-Lite front end takes its widths from (`rtl/include/dem_axil.vh`, which
-the stateful stage shares), with no change of logic. The stateful stage
+Since the release, the exact-match unit's RTL has changed only in form, with
+no change of logic. Its AXI4-Lite front end takes its widths from
+`rtl/include/dem_axil.vh`, which the stateful stage shares, the register
+decode turns word indices into byte offsets through one function there, the
+hash generator's boot ways and builder states are named, and long
+statements are wrapped at 100 columns. Yosys proved every changed module
+equal to its release RTL in both builds. The stateful stage
 landed after release 1.0 and is in no release yet. Its
 RTL, testbench and mutant rows are in `make ci`, and its full-size synthesis
 in `make synth`. Its line and branch coverage, formal proofs, layout and
@@ -189,7 +193,7 @@ which runs, in order:
 | `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state |
 | `make coverage` | Every top-level test of the exact-match unit again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points (not yet the stateful stage) |
 | `make formal` | The SymbiYosys jobs of `dv/formal` at the exact-match unit's formal size (see `doc/formal.rst`; none yet for the stateful stage) |
-| `make mutants` | The 90 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs; m61 to m90 are the stateful stage's), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds, and a survivor listed in `dv/mutants/open.tsv` is reported without failing the run |
+| `make mutants` | The 90 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs; m61 to m90 are the stateful stage's), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds (for the stateful stage's rows, at its full, narrow and formal sizes), and a survivor listed in `dv/mutants/open.tsv` is reported without failing the run |
 
 `.ci/run` installs the Python package it needs (galois) and runs the same
 command. Outside CI: `make synth` (full-size synthesis of both builds and
@@ -356,9 +360,10 @@ The stateful stage's 30 rows (m61 to m90, a third draw from the stage's RTL,
 15 control and 15 data: 7 in the top level, 7 in the counter pipeline, 9 in
 the meter pipeline and 7 in the command unit) were run by
 `make mutants MUTANT_UNITS=sfu_top,sfu_ctr,sfu_mtr,sfu_cmd`: 27 are killed by
-their tests. m77, m85 and m87 survive and are listed in
-`dv/mutants/open.tsv`. Each looks equivalent, but no proof has been run (see
-the known issues). Three rows (m65, m67 and m71) survived the first run,
+their tests. m77, m85 and m87 change no port and are proved equivalent by
+eqy at the stage's full, narrow and formal sizes (`make mutants
+MUTANT_IDS=m77,m85,m87`, see `dv/mutants/README.rst`). None of the stage's
+rows is waived. Three rows (m65, m67 and m71) survived the first run,
 and the `random` test and the meter pipeline's testbench gained stimulus
 that kills them, with their test column unchanged.
 
@@ -469,10 +474,3 @@ two-port RAM's testbenches and the model's self-test) all passed and took
   asserted, so counter and meter 0 are written with zeros during reset. The
   sweep writes them again after the release, so nothing is seen at the
   ports.
-- Mutants m77, m85 and m87 of the stateful stage survive their tests and
-  have no equivalence proof yet. m77 changes the default of the top's
-  counted flag, which only slots without a packet keep, and the flag
-  reaches the result port only with the packet kind. m85 flips the padding
-  of the meter's elapsed time to whole 8-bit chunks, and every timestamp
-  width is already a whole number of chunks. m87 changes the length given
-  to operation slots, which nothing reads.
