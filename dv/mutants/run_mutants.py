@@ -312,11 +312,12 @@ def prove_row(row, work, options, outcome):
                                   eqy=options.eqy, timeout=options.eqy_timeout)
     failed = []
     builds = builds_of(row)
-    for build in builds:
-        passed, seconds, note = prove(row, build, settings)
-        outcome["seconds"] += seconds
-        if not passed:
-            failed.append(f"{build}: {note}")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
+        verdicts = pool.map(lambda build: (build, *prove(row, build, settings)), builds)
+        for build, passed, seconds, note in verdicts:
+            outcome["seconds"] += seconds
+            if not passed:
+                failed.append(f"{build}: {note}")
     if failed:
         outcome["result"] = "not-proved"
         outcome["note"] = "; ".join([outcome["note"], *failed]).lstrip("; ")
@@ -385,12 +386,17 @@ def run_baseline(tests, options):
     work.mkdir(parents=True)
     tree = copy_design(work / "tree", options.rev)
     failed = []
-    for test in tests:
-        code, seconds = run_test(tree, test, options.timeout, work / f"{test}.log")
-        state = "passed" if code == 0 else ("timeout" if code is None else "failed")
-        print(f"baseline {test}: {state} ({seconds:.0f} s)", flush=True)
-        if code != 0:
-            failed.append(test)
+    # Each test writes its own folders, so the tests share the copy
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(run_test, tree, test, options.timeout, work / f"{test}.log"): test
+                   for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            code, seconds = future.result()
+            state = "passed" if code == 0 else ("timeout" if code is None else "failed")
+            print(f"baseline {test}: {state} ({seconds:.0f} s)", flush=True)
+            if code != 0:
+                failed.append(test)
     keep_logs(tree, work / "logs")
     if not options.keep:
         shutil.rmtree(tree)
@@ -523,7 +529,10 @@ def main():
 
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(run_row, row, options): row for row in rows}
+        # Rows with an equivalence proof start first, because a survivor's
+        # proof can take longer than the rest of the run
+        ordered = sorted(rows, key=lambda row: not proof_file(row).exists())
+        futures = {pool.submit(run_row, row, options): row for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome = future.result()
