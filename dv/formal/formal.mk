@@ -2,7 +2,7 @@
 # own folder under build/formal, passing only if every task ends PASS
 
 SBY ?= sby
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 900
 
 # Jobs too slow for make ci, run by make formal-long with their own time limit
