@@ -6,7 +6,7 @@ ordering, nothing lost or duplicated, and bounds on stalls. They run on the
 real RTL at the formal size of the include files (``DEM_SIZE_FORMAL``):
 three physical ways (two active and the spare), 8-bit keys, 4-bit actions,
 four buckets per way and four stash entries. ``make formal`` runs every
-``.sby`` file in ``dv/formal``, two at a time, each in its own folder under
+``.sby`` file in ``dv/formal``, four at a time, each in its own folder under
 ``build/formal``, and passes only if every task of every job ends PASS. A
 job that cannot start, crashes, times out or ends undecided (UNKNOWN, or a
 k-induction that does not close) fails. ``make formal-JOB`` runs one job,
