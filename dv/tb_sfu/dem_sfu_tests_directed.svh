@@ -2804,6 +2804,136 @@ class dem_sfu_test_meet_cnt_lo extends dem_sfu_directed_test;
   endfunction
 endclass
 
+// Meeting: a BADCMD or BADARG answer at an edge where a slot's completion
+// enters the completion queue. The slot's completion enters first and the
+// answer at the next edge without one, after one or two slot completions
+// here. The failing descriptor's doorbell is swept from just before the first
+// slot completion to just after the last, with LEVELS read in the cycle after
+// the edge where the answer leaves the command queue.
+class dem_sfu_test_meet_answer_cpl extends dem_sfu_directed_test;
+  function new();
+    super.new("meet_answer_cpl");
+    max_cycles = 400_000;
+  endfunction
+
+  // An unknown opcode, or an index out of range
+  function sfu_desc_t failing_desc();
+    if (chance(50)) begin
+      return sfu_make_desc(chance(25) ? 4'd0 : 4'(draw_range(5, 15)), draw(OWN));
+    end
+    if (chance(50)) return sfu_make_desc(SFU_OP_CTR_READ, SFU_COUNTERS + int'(draw(16)));
+    return sfu_make_desc(SFU_OP_MTR_READ, SFU_METERS + int'(draw(16)));
+  endfunction
+
+  // ops operations in idle slots e to e + ops - 1, and the failing
+  // descriptor leaving the command queue at edge e + LATENCY + k
+  task automatic sweep(int ops, int k);
+    sfu_desc_t d;
+    sfu_desc_t failing;
+    sfu_item_t items[$];
+    sfu_axi_exact_t axi;
+    sfu_cpl_t order[$];
+    bit [15:0] tags[$];
+    bit [1:0] resp;
+    bit found;
+    longint door;
+    longint start;
+    longint first;
+    int entered;
+    int answer_at;
+    int expected_at;
+    int received;
+
+    for (int i = 0; i < ops; i++) begin
+      d = sfu_make_desc(chance(50) ? SFU_OP_CTR_READ : SFU_OP_MTR_READ, draw(OWN));
+      d.tag = env.sw.new_tag();
+      env.ring(d, resp);
+      tags.push_back(d.tag);
+    end
+    door = env.sw.last_doorbell_slot;
+    failing = failing_desc();
+    stage(failing);
+
+    // Idle cycles after a flushed one, the first slot's completion at edge first
+    repeat (ops + 1) items.push_back(item_idle());
+    start = env.stamp() + 3;
+    if (start < door + 1) start = door + 1;
+    start = clear_of_refresh(start, longint'(ops) + 1);
+    place_at(start, items, 1'b1);
+    first = start + 1 + LATENCY;
+    received = env.poller.received.size();
+
+    // Doorbell performed in the cycle before edge first + k - 1
+    axi_at(first + longint'(k) - 2, SFU_REG_DOORBELL, 32'(draw_word()), first + longint'(k),
+           SFU_REG_LEVELS, axi);
+    doorbell_done(failing, axi.bresp, axi.aw_stamp);
+    sfu_log::check(axi.done && axi.bresp == AXI_OKAY && axi.aw_stamp == first + longint'(k) - 2,
+                   $sformatf(
+                   "%s: doorbell planned for edge %0d taken at %0d, response %0d",
+                   name,
+                   first + longint'(k) - 2,
+                   axi.aw_stamp,
+                   axi.bresp
+                   ));
+
+    // Slot completions up to edge first + k, and the answer where it is not held
+    entered = k < 0 ? 0 : (k + 1 > ops ? ops : k + 1);
+    if (k < 0 || k >= ops) entered++;
+    sfu_log::check(int'(axi.rdata[3:0]) == 0 && int'(axi.rdata[11:8]) == entered, $sformatf(
+                   "%s: %0d operations, answer at edge first + %0d: LEVELS %h, %0d completions due",
+                   name,
+                   ops,
+                   k,
+                   axi.rdata,
+                   entered
+                   ));
+    if (k >= 0 && k < ops && int'(axi.rdata[11:8]) == entered) meetings++;
+
+    // Queue order: the slots in turn, and the answer first only when it left
+    // ahead of every slot
+    do env.poller.poll(found); while (found);
+    for (int i = received; i < env.poller.received.size(); i++)
+      order.push_back(env.poller.received[i]);
+    answer_at = -1;
+    foreach (order[i]) begin
+      if (order[i].tag == failing.tag) answer_at = i;
+      else if (tags.size() > 0 && order[i].tag == tags[0]) void'(tags.pop_front());
+    end
+    expected_at = k < 0 ? 0 : ops;
+    sfu_log::check(order.size() == ops + 1 && answer_at == expected_at && tags.size() == 0,
+                   $sformatf(
+                   "%s: %0d operations, answer at edge first + %0d: %0d completions, answer %0d of them, expected %0d",
+                   name,
+                   ops,
+                   k,
+                   order.size(),
+                   answer_at,
+                   expected_at
+                   ));
+  endtask
+
+  task run_directed();
+    int planned;
+    filler(OWN);
+    env.head(1'b0);
+    env.upstream_idle(0);
+    env.completions_stop();
+    planned = 0;
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      for (int ops = 1; ops <= 2; ops++) begin
+        for (int k = -1; k <= ops; k++) begin
+          sweep(ops, k);
+          if (k >= 0 && k < ops) planned++;
+        end
+      end
+    end
+    env.completions_start();
+    sfu_log::check(meetings == planned, $sformatf(
+                   "%s: %0d of %0d answers held behind a slot completion", name, meetings, planned
+                   ));
+  endtask
+endclass
+
 function automatic dem_sfu_test make_directed_test(string name);
   dem_sfu_test_fwd_packets fwd_packets;
   dem_sfu_test_fwd_op fwd_op;
@@ -2821,6 +2951,7 @@ function automatic dem_sfu_test make_directed_test(string name);
   dem_sfu_test_meet_refresh_drop meet_refresh_drop;
   dem_sfu_test_meet_w1c_error meet_w1c_error;
   dem_sfu_test_meet_cnt_lo meet_cnt_lo;
+  dem_sfu_test_meet_answer_cpl meet_answer_cpl;
   case (name)
     "fwd_packets": begin
       fwd_packets = new();
@@ -2893,6 +3024,10 @@ function automatic dem_sfu_test make_directed_test(string name);
     "meet_cnt_lo": begin
       meet_cnt_lo = new();
       return meet_cnt_lo;
+    end
+    "meet_answer_cpl": begin
+      meet_answer_cpl = new();
+      return meet_answer_cpl;
     end
     default: return null;
   endcase
