@@ -21,8 +21,9 @@ include tools/pnr.mk
 
 # Test fragments of the testbench
 DV_FRAGMENTS := dv/tests/tests.mk dv/tests/model.mk dv/hash/hash.mk dv/mutants/mutants.mk \
-  dv/coverage/coverage.mk dv/formal/formal.mk dv/gls/gls.mk dv/tests/soak.mk \
-  dv/tests/sfu_tests.mk dv/tb_sfu/sfu_model.mk dv/tb_sfu_mtr/sfu_mtr.mk dv/tb_ram_tp/ram_tp.mk
+  dv/formal/formal.mk dv/gls/gls.mk dv/tests/soak.mk \
+  dv/tests/sfu_tests.mk dv/tb_sfu/sfu_model.mk dv/tb_sfu_mtr/sfu_mtr.mk dv/tb_ram_tp/ram_tp.mk \
+  dv/coverage/coverage.mk
 TEST_TARGETS :=
 .DEFAULT_GOAL := all
 include $(DV_FRAGMENTS)

@@ -7,18 +7,30 @@ import os
 import re
 import sys
 
-# Units and the modules they hold, by module name
-UNITS = [
-    ("dem_hash", re.compile(r"dem_hash(_\w+)?$")),
-    ("dem_bkt", re.compile(r"dem_bkt(_\w+)?$")),
-    ("dem_key", re.compile(r"dem_key(_\w+)?$")),
-    ("dem_upd", re.compile(r"dem_upd(_\w+)?$")),
-    ("dem_cmd", re.compile(r"dem_cmd(_\w+)?$")),
-    ("dem_mig", re.compile(r"dem_mig(_\w+)?$")),
-    ("dem_lrn", re.compile(r"dem_lrn(_\w+)?$")),
-    ("wrappers", re.compile(r"dem_(ram_sp|ram_macro|fifo|reset_sync)$")),
-    ("dem_top", re.compile(r"dem_top$")),
-]
+# Units and the modules they hold, by module name, for each block
+UNITS = {
+    "em": [
+        ("dem_hash", re.compile(r"dem_hash(_\w+)?$")),
+        ("dem_bkt", re.compile(r"dem_bkt(_\w+)?$")),
+        ("dem_key", re.compile(r"dem_key(_\w+)?$")),
+        ("dem_upd", re.compile(r"dem_upd(_\w+)?$")),
+        ("dem_cmd", re.compile(r"dem_cmd(_\w+)?$")),
+        ("dem_mig", re.compile(r"dem_mig(_\w+)?$")),
+        ("dem_lrn", re.compile(r"dem_lrn(_\w+)?$")),
+        ("wrappers", re.compile(r"dem_(ram_sp|ram_macro|fifo|reset_sync)$")),
+        ("dem_top", re.compile(r"dem_top$")),
+    ],
+    # The stage's command unit takes the AXI front end and the queues it
+    # instantiates, its top the reset synchronizer, and the memory wrappers
+    # are one unit with the single-port one of the meter configuration
+    "sfu": [
+        ("dem_sfu_top", re.compile(r"dem_(sfu_top|reset_sync)$")),
+        ("dem_sfu_ctr", re.compile(r"dem_sfu_ctr$")),
+        ("dem_sfu_mtr", re.compile(r"dem_sfu_mtr(_mul)?$")),
+        ("dem_sfu_cmd", re.compile(r"dem_(sfu_cmd(_\w+)?|cmd_axil|fifo)$")),
+        ("memories", re.compile(r"dem_ram_(tp|sp)(_macro)?$|dem_ram_macro$")),
+    ],
+}
 
 POINT_LINE = re.compile(r"^C '(.*)' (\d+)$")
 PLAN_ROW = re.compile(r"^\s*(?:\*\s+-|\|)?\s*``(cg_\w+\.\w+)``")
@@ -28,8 +40,8 @@ class CoverageError(Exception):
     pass
 
 
-def unit_of(module):
-    for unit, pattern in UNITS:
+def unit_of(units, module):
+    for unit, pattern in units:
         if pattern.match(module):
             return unit
     return None
@@ -145,12 +157,19 @@ def read_exclusions(path):
     return rules
 
 
-def resolve_exclusions(rules):
-    """Finds the source line of each exclusion; a rule that matches nothing fails."""
+def resolve_exclusions(rules, rtl_points):
+    """Finds the source line of each exclusion; a rule that matches nothing fails.
+
+    The file lists both blocks, so a rule of a source file that has no point
+    in the data belongs to the other block and is left out.
+    """
+    measured = {key[0] for key in rtl_points}
     excluded = set()
     for where, source, occurrence, kind, text in rules:
         if not os.path.isfile(source):
             raise CoverageError(f"{where}: no file {source}")
+        if source not in measured:
+            continue
         with open(source, encoding="utf-8") as handle:
             matches = [n for n, line in enumerate(handle, 1) if line.strip() == text]
         if occurrence != "*":
@@ -169,7 +188,7 @@ def is_excluded(excluded, source, line, kind, comment=None):
             (kind == "branch" and (source, line, f"branch:{comment}") in excluded))
 
 
-def summarise(rtl_points, excluded):
+def summarise(units, rtl_points, excluded):
     """Per unit: covered and total source lines and branch points."""
     line_hits = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
@@ -177,7 +196,7 @@ def summarise(rtl_points, excluded):
     reached = set()
     units_seen = set()
     for (source, line, _, kind, comment), entry in rtl_points.items():
-        unit = unit_of(entry["module"])
+        unit = unit_of(units, entry["module"])
         if unit is None:
             raise CoverageError(f"module {entry['module']} in {source} belongs to no unit")
         units_seen.add(unit)
@@ -205,7 +224,7 @@ def summarise(rtl_points, excluded):
         lines = ", ".join(f"{source} line {line}" for source, line in sorted(reached))
         raise CoverageError(f"excluded code was reached, so its reason is wrong: {lines}")
     table = {}
-    for unit, _ in UNITS:
+    for unit, _ in units:
         if unit not in units_seen:
             continue
         hits = line_hits[unit]
@@ -213,13 +232,34 @@ def summarise(rtl_points, excluded):
     return table
 
 
-def read_plan(path):
+def plan_section(lines, title):
+    """The lines of the section headed title, up to the next heading of its level or above."""
+    levels = []
+    start = None
+    for number in range(len(lines) - 1):
+        text, under = lines[number].rstrip("\n"), lines[number + 1].rstrip("\n")
+        if not text.strip() or not re.fullmatch(r"([=\-~^\"'`#*+])\1{2,}", under):
+            continue
+        if len(under) < len(text.rstrip()):
+            continue
+        if under[0] not in levels:
+            levels.append(under[0])
+        level = levels.index(under[0])
+        if start is None:
+            if text.strip() == title:
+                start, start_level = number + 2, level
+        elif level <= start_level:
+            return lines[start:number]
+    return lines[start:] if start is not None else None
+
+
+def read_plan(path, section=None):
     """Cover points of the plan's table and the bins listed beside each.
 
     A row starts with the point's name in literal markup (``cg_group.point``)
     and its next cell lists the bins, comma separated. Verilator builds every
     combination of a cross, because it ignores binsof, so only the listed bins
-    are required.
+    are required. With a section title, only the rows of that section count.
     """
     points = {}
     current = None
@@ -231,22 +271,27 @@ def read_plan(path):
             points[current] = [b.strip() for b in listed.split(",") if b.strip()]
 
     with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            match = PLAN_ROW.match(line)
-            if match:
-                finish()
-                current = match.group(1)
-                cells = [current]
-                continue
-            if current is None:
-                continue
-            if re.match(r"^\s*\*\s+-", line) or not line.strip() and len(cells) > 2:
-                finish()
-                current = None
-            elif re.match(r"^\s+-\s", line):
-                cells.append(line.strip()[1:].strip())
-            elif line.strip() and len(cells) > 1:
-                cells[-1] += " " + line.strip()
+        lines = handle.readlines()
+    if section is not None:
+        lines = plan_section(lines, section)
+        if lines is None:
+            raise CoverageError(f"{path} has no section {section!r}")
+    for line in lines:
+        match = PLAN_ROW.match(line)
+        if match:
+            finish()
+            current = match.group(1)
+            cells = [current]
+            continue
+        if current is None:
+            continue
+        if re.match(r"^\s*\*\s+-", line) or not line.strip() and len(cells) > 2:
+            finish()
+            current = None
+        elif re.match(r"^\s+-\s", line):
+            cells.append(line.strip()[1:].strip())
+        elif line.strip() and len(cells) > 1:
+            cells[-1] += " " + line.strip()
     finish()
     return points
 
@@ -261,17 +306,22 @@ def main():
     parser.add_argument("--rtl", default="rtl", help="RTL folder as named in the data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--section", help="title of the plan's section with the cover points")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
-    parser.add_argument("--units", default=",".join(unit for unit, _ in UNITS),
-                        help="units that must have data")
+    parser.add_argument("--block", choices=sorted(UNITS), default="em",
+                        help="block whose units the data holds")
+    parser.add_argument("--units", help="units that must have data, all of the block's by default")
     parser.add_argument("--holes", help="file to list the uncovered points in")
     args = parser.parse_args()
 
+    units = UNITS[args.block]
+    if args.units is None:
+        args.units = ",".join(unit for unit, _ in units)
     failures = []
     try:
         rtl_points, bins = read_data(args.data, args.rtl)
-        excluded = resolve_exclusions(read_exclusions(args.exclusions))
-        table = summarise(rtl_points, excluded)
+        excluded = resolve_exclusions(read_exclusions(args.exclusions), rtl_points)
+        table = summarise(units, rtl_points, excluded)
     except (CoverageError, OSError, ValueError) as error:
         print(f"coverage: {error}")
         return 1
@@ -306,14 +356,18 @@ def main():
                 branch_kind = "branch" if kind == "branch" or comment != "block" else "line"
                 if entry["count"] == 0 and not is_excluded(excluded, source, line, branch_kind,
                                                            comment):
-                    unit = unit_of(entry["module"])
+                    unit = unit_of(units, entry["module"])
                     handle.write(f"{unit}\t{source}:{line}:{column}\t{kind}\t{comment}\n")
 
     # Cover points of the test plan
     if not os.path.isfile(args.plan):
         failures.append(f"no test plan {args.plan}, so no cover point can be checked")
     else:
-        planned = read_plan(args.plan)
+        try:
+            planned = read_plan(args.plan, args.section)
+        except CoverageError as error:
+            print(f"coverage: {error}")
+            return 1
         if not planned:
             failures.append(f"{args.plan} lists no cover point")
         print()
