@@ -401,11 +401,99 @@ random state. The seeds are in ``dv/tests/cases/sfu_seeds.txt`` and
        operation leaves a full queue, a head read and a push in the cycle
        of a CPL_POP, a REFRESH and an operation in one idle cycle, a
        REFRESH falling due while one waits, a W1C as an error sets, a
-       CNT_x_LO read as the count changes
+       CNT_x_LO read as the count changes, a BADCMD or BADARG answer at the
+       edge of one or two slot completions
 
-The covergroups of ``dem_sfu_env_pkg`` cross the forwarding distance (none
-and 1 to 7) with the slot kind (packet and each operation), the color with
-the meter mode (blind, aware, disabled, unmetered), the opcode with the
-status, and record a doorbell refused on a full queue, a full completion
-queue and slot requests for each kind of waiting work. The stage's line and
-branch coverage is not measured yet.
+The covergroups of ``dem_sfu_env_pkg`` cross the forwarding distance with
+the slot kind (packet and each operation), the color with the meter mode,
+and the opcode with the status. They also record a doorbell refused on a
+full queue, a full completion queue and slot requests for each kind of
+waiting work. As in the exact-match unit's testbench, outcomes come from the
+ports, the registers and the reference model, and the bins are read from
+Verilator's coverage data. The distance is that of the nearest earlier slot
+on the same counter or meter, REFRESHes included, and ``none`` means no such
+slot within 7. ``near[d]`` is distance d + 1, so ``near[6]`` is distance 7,
+just past the forwarding window. A meter mode of ``disabled`` is a metered
+packet on a disabled meter, and ``unmetered`` a packet with its meter enable
+low. Both pass the pre-color on, which is how ``cp_three`` (color 3) is hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - ``cg_distance.kind_x_distance``
+     - packet_x_none, packet_x_near[0], packet_x_near[1], packet_x_near[2],
+       packet_x_near[3], packet_x_near[4], packet_x_near[5],
+       packet_x_near[6], ctr_read_x_none, ctr_read_x_near[0],
+       ctr_read_x_near[1], ctr_read_x_near[2], ctr_read_x_near[3],
+       ctr_read_x_near[4], ctr_read_x_near[5], ctr_read_x_near[6],
+       ctr_write_x_none, ctr_write_x_near[0], ctr_write_x_near[1],
+       ctr_write_x_near[2], ctr_write_x_near[3], ctr_write_x_near[4],
+       ctr_write_x_near[5], ctr_write_x_near[6], mtr_set_x_none,
+       mtr_set_x_near[0], mtr_set_x_near[1], mtr_set_x_near[2],
+       mtr_set_x_near[3], mtr_set_x_near[4], mtr_set_x_near[5],
+       mtr_set_x_near[6], mtr_read_x_none, mtr_read_x_near[0],
+       mtr_read_x_near[1], mtr_read_x_near[2], mtr_read_x_near[3],
+       mtr_read_x_near[4], mtr_read_x_near[5], mtr_read_x_near[6]
+     - fwd_packets, fwd_op_after_packet, random, latency, slot_pacing
+   * - ``cg_color.color_x_mode``
+     - green_x_blind, yellow_x_blind, red_x_blind, green_x_aware,
+       yellow_x_aware, red_x_aware, green_x_disabled, yellow_x_disabled,
+       red_x_disabled, green_x_unmetered, yellow_x_unmetered,
+       red_x_unmetered
+     - random, latency, fwd_packets
+   * - ``cg_color.cp_three``
+     - three
+     - random, latency
+   * - ``cg_op.opcode_x_status``
+     - ctr_read_x_ok, ctr_read_x_badarg, ctr_write_x_ok, ctr_write_x_badarg,
+       mtr_set_x_ok, mtr_set_x_badarg, mtr_read_x_ok, mtr_read_x_badarg
+     - random, errors
+   * - ``cg_op.cp_unknown``
+     - zero, high
+     - random, errors
+   * - ``cg_queues.cp_refused``
+     - refused
+     - errors, random
+   * - ``cg_queues.cp_completions_full``
+     - full
+     - errors, slot_full_cpl, slot_pacing
+   * - ``cg_request.cp_work``
+     - software, refresh, both
+     - slot_pacing, init_packets, meet_refresh_op
+
+``make coverage`` runs every test of the stage once more in Verilator,
+instrumented, at each size it runs at in ``make test`` and on its first
+seed there, with one model for each size. The stage has its own report,
+apart from the exact-match unit's, with the bins above and the line and
+branch coverage of these units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+   * - ``dem_sfu_top``
+     - ``dem_sfu_top``, ``dem_reset_sync``
+   * - ``dem_sfu_ctr``
+     - ``dem_sfu_ctr``
+   * - ``dem_sfu_mtr``
+     - ``dem_sfu_mtr``, ``dem_sfu_mtr_mul``
+   * - ``dem_sfu_cmd``
+     - ``dem_sfu_cmd``, ``dem_sfu_cmd_regs``, ``dem_sfu_cmd_count``,
+       ``dem_cmd_axil``, ``dem_fifo``
+   * - memories
+     - ``dem_ram_tp``, ``dem_ram_sp``
+
+The shared wrappers go with the unit that instantiates them in the stage.
+Further seeds reached no more lines, branches or bins, and each would add a
+run to the wall time of ``make ci``, so the stage does not keep the
+exact-match unit's rule of two seeds a test.
+
+One branch is left open. A global count's high half steps only after 2^32
+increments of its low half (``dem_sfu_cmd_count``), and no test sends that
+many packets. It is not excluded, because it can be reached, and
+``meet_cnt_lo`` checks the held high half only while it is 0.
