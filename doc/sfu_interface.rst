@@ -457,9 +457,11 @@ idle and the waiting one takes its slot. The waiting one keeps its meter.
 
 A REFRESH refills its meter as under Refill, with no debit, and has no
 completion. A refresh made in time changes no later color, because refills
-add and saturate. The walk visits every meter within M * P = 2^(T - 3)
-cycles as long as every interval of P cycles holds an idle input cycle.
-With fewer idle cycles, REFRESHes are delayed or dropped, and a meter that
+add and saturate. As long as every interval of P cycles holds an idle input
+cycle, no REFRESH is dropped and each runs less than P cycles after it falls
+due. A walk over the M meters then takes M * P = 2^(T - 3) cycles, and a
+meter goes at most (M + 1) * P - 1 cycles between two REFRESHes, because
+each REFRESH can run anywhere in its period. With fewer idle cycles, REFRESHes are delayed or dropped, and a meter that
 no slot touches for 2^T cycles refills short when next touched (see
 Refill), exactly as the rules above predict.
 

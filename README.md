@@ -23,29 +23,27 @@ The exact-match unit is hand-written Verilog-2005 and ships in two builds:
 | flow | 320 bits | 64 bits | 2,048 | 32,768 | yes | 13 cycles |
 | host | 128 bits | 32 bits | 4,096 | 65,536 | no | 10 cycles |
 
-## Release 1.0
+## Release 1.1
 
-Release 1.0 is the exact-match unit's. It has every feature of the
-interface specification (`doc/interface.rst`), and its ID register reads
-0x44454D10, version 1.0.
-For the release, `make ci`, `make synth`, `make pnr` (with the equivalence
-check of each routed netlist) and `make gls` were run once more from a clean
-clone, and every figure below comes from those runs unless it says
-otherwise. No data corruption or hang is known. What was not met, proved or
-run is in the known issues at the end.
+Release 1.1 holds both blocks. The stateful stage has every feature of its
+interface specification (`doc/sfu_interface.rst`), and its ID register reads
+0x44534611, version 1.1. The exact-match unit is the unit of release 1.0,
+with every feature of its interface specification (`doc/interface.rst`),
+and its ID register still reads 0x44454D10, version 1.0, because its logic
+has not changed. Its RTL has changed only in form since release 1.0: the
+AXI4-Lite front end takes its widths from `rtl/include/dem_axil.vh`, which
+the stage shares, the register decode turns word indices into byte offsets
+through one function there, the hash generator's boot ways and builder
+states are named, and long statements are wrapped at 100 columns. Yosys
+proved every changed module equal to its release 1.0 RTL in both builds,
+and synthesis and layout of both builds on the new RTL gave the same
+figures as at release 1.0.
 
-Since the release, the exact-match unit's RTL has changed only in form, with
-no change of logic. Its AXI4-Lite front end takes its widths from
-`rtl/include/dem_axil.vh`, which the stateful stage shares, the register
-decode turns word indices into byte offsets through one function there, the
-hash generator's boot ways and builder states are named, and long
-statements are wrapped at 100 columns. Yosys proved every changed module
-equal to its release RTL in both builds. The stateful stage
-landed after release 1.0 and is in no release yet. Its
-RTL, testbench and mutant rows are in `make ci`, and its full-size synthesis
-in `make synth`. Its line and branch coverage, formal proofs, layout and
-gate-level runs have not been done yet, and its ID register reads version
-1.0 of the stage.
+For the release, `make ci` was run from a clean clone, and `make synth`,
+`make pnr` (both builds and the stage, with the equivalence check of each
+routed netlist) and `make gls` on the release RTL. Every figure below comes
+from those runs unless it says otherwise. No data corruption or hang is
+known. What was not met, proved or run is in the known issues at the end.
 
 ## Exact-match unit: block diagram
 
@@ -108,9 +106,9 @@ and the register header in `sw/dem_sfu_regs.h`.
 | Size | Counters | Meters | Timestamp | Use |
 |---|---|---|---|---|
 | full | 32,768 | 32,768 | 32 bits | the product, `make synth-sfu` |
-| layout | 1,024 | 1,024 | 32 bits | layout (not run yet) |
+| layout | 1,024 | 1,024 | 32 bits | layout and gate-level run, `make pnr-sfu`, `make gls-sfu` |
 | narrow timestamp | 1,024 | 1,024 | 16 bits | tests of refresh, wrap and starvation |
-| formal | 4 | 4 | 8 bits | reduced widths for proofs (not run yet) |
+| formal | 4 | 4 | 8 bits | reduced widths for proofs, `make formal` |
 
 ```
           AXI4-Lite                       packet in (valid, indices, length,
@@ -190,15 +188,16 @@ which runs, in order:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build and on the stateful stage (at full and formal size, with its checkers), waivers in `lint/verilator.vlt`, each with its reason |
 | `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state |
-| `make coverage` | Every top-level test of the exact-match unit again in Verilator, instrumented, on at least two seeds, merged and checked against 90% of lines and branches per unit and the test plan's cover points (not yet the stateful stage) |
-| `make formal` | The SymbiYosys jobs of `dv/formal` at the exact-match unit's formal size (see `doc/formal.rst`; none yet for the stateful stage) |
+| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state; the pipeline slice's tests on the seeds of `dv/tests/cases/slice_seeds.txt` |
+| `make coverage` | Every top-level test of the exact-match unit again in Verilator, instrumented, on at least two seeds, and every top-level test of the stateful stage on its first seed at each size it runs at, each block merged and checked on its own against 90% of lines and branches per unit and its test plan's cover points |
+| `make formal` | The SymbiYosys jobs of `dv/formal` at the formal sizes of the exact-match unit and the stateful stage, except those of `make formal-long` (see `doc/formal.rst`) |
 | `make mutants` | The 90 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs; m61 to m90 are the stateful stage's), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds (for the stateful stage's rows, at its full, narrow and formal sizes), and a survivor listed in `dv/mutants/open.tsv` is reported without failing the run |
 
 `.ci/run` installs the Python package it needs (galois) and runs the same
 command. Outside CI: `make synth` (full-size synthesis of both builds and
-of the stateful stage at 450 MHz; `make synth-sfu` for the stage alone), `make pnr` (layout of both builds at 256 buckets per way, with the
-equivalence check of each routed netlist), `make gls` (gate-level runs),
+of the stateful stage at 450 MHz; `make synth-sfu` for the stage alone), `make pnr` (layout of both builds at 256 buckets per way and of the
+stateful stage at 1,024 counters and meters, with the equivalence check of
+each routed netlist), `make gls` (gate-level runs of the three),
 `make formal-long` (the deeper table proofs and the scenario proofs),
 `make mutants-eqy` (the equivalence proofs of mutants alone; `make mutants`
 also runs them) and `make soak` (the random-traffic tests on the extra seeds
@@ -384,30 +383,112 @@ requirements.
 | Conforming rate under overload, 200,000 packets each | within 1% of CIR (green) and of PIR (green and yellow) | 1 Gb/s: +0.062% and +0.052%; 10 Gb/s: +0.028% and +0.014%; 100 Gb/s: +0.216% and +0.106%; 400 Gb/s: +0.052% and +0.045% (PIR 460.8 Gb/s, the largest rate) | `make tb-sfu-conform_rate_1g-1`, `_10g-1`, `_100g-1`, `_400g-1` |
 
 Full-size synthesis of the stage at 450 MHz (2.22 ns) on ASAP7 at the slow
-corner, measured by `make synth-sfu` (26 s). The stage is built for a
-2,020 ps period, so that the tool keeps 200 ps of the clock rather than
-trading it for area, and is reported against the 2,220 ps clock (see
-`syn/README.rst`):
+corner, measured by `make synth-sfu` (16 s on four threads) on the release
+RTL. The stage is built for a 2,020 ps period, so that the tool keeps 200 ps
+of the clock rather than trading it for area, and is reported against the
+2,220 ps clock (see `syn/README.rst`):
 
 | Unit | Cells | Macros |
 |---|---|---|
-| `dem_sfu_ctr` | 27,504 | 512 `fakeregfile_128x64` |
-| `dem_sfu_mtr` | 35,625 | 512 `fakeregfile_128x64`, 48 `fakeram7_2048x39` |
-| `dem_sfu_cmd` | 17,057 | |
-| top level | 1,980 | |
-| Total | 82,166 | 1,072 |
-| Worst setup slack, timing report | +155.1 ps | |
-| Worst setup slack, with estimated wires and clock tree (required: 200 ps) | +288.4 ps | |
+| `dem_sfu_ctr` | 27,539 | 512 `fakeregfile_128x64` |
+| `dem_sfu_mtr` | 35,719 | 512 `fakeregfile_128x64`, 48 `fakeram7_2048x39` |
+| `dem_sfu_cmd` | 17,115 | |
+| top level | 1,983 | |
+| Total | 82,356 | 1,072 |
+| Worst setup slack, timing report | +181.2 ps | |
+| Worst setup slack, with estimated wires and clock tree (required: 200 ps) | +283.8 ps | |
 
-The worst path of the estimate is the meter's token loop (history select to
-history), then the counter's loop (+301 ps). The timing report's worst path
-is the committed-rate multiplier's sum at `_m2`, on which the estimate is
-more hopeful. The layout estimate reports its slack against the 2,020 ps it
-was built for (+88.4 ps), which is +288.4 ps against the clock.
+The worst path of the estimate is the counter's loop (history select to
+history), then the meter's token loop (+296.7 ps). The timing report's worst
+path is the committed-rate multiplier's sum at `_m2`, on which the estimate
+is more hopeful. The layout estimate reports its slack against the 2,020 ps
+it was built for (+83.8 ps), which is +283.8 ps against the clock.
 
-The stage's 89 runs in `make test` (its top-level tests, the meter's and the
-two-port RAM's testbenches and the model's self-test) all passed and took
-248 s with six at a time.
+Layout of the stage at 1,024 counters and 1,024 meters, 450 MHz, ASAP7,
+taken whole from the same layout configuration and constraints as the
+builds, with its two-port memories tiled from `fakeregfile_128x64` macros
+and its configuration memory in `fakeram_256x128` macros, measured by
+`make pnr-sfu` (3 cores) on the release RTL; see `doc/layout.rst`:
+
+| Figure | Stage |
+|---|---|
+| Setup WNS, WC / BC | SFU_SETUP |
+| Setup TNS, WC / BC | 0 / 0 |
+| Hold WNS, WC / BC | SFU_HOLD |
+| Hold TNS, WC / BC | 0 / 0 |
+| Router DRC violations | 0 |
+| Nets routed | SFU_NETS |
+| Standard cells, macros | SFU_CELLS |
+| Design area, utilization | SFU_AREA |
+| Power at 450 MHz, WC / BC | SFU_POWER |
+| Layout run time | SFU_TIME |
+| Routed netlist equivalent to the RTL | SFU_EQ |
+
+`make gls-sfu` ran the stage's `smoke` test at the layout size on its
+synthesized netlist from an unknown start state: it passed, and
+`sfu_out_valid`, `sfu_slot_req`, the AXI4-Lite valids and readies and `irq`
+were known in every cycle after reset (SFU_GLS cycles checked).
+
+Line and branch coverage of the stage's RTL, merged over every top-level
+test of the stage on its first seed at each size it runs at (41 runs),
+measured by `make coverage` (the testbench, checkers and macro models are
+not counted; the shared wrappers count with the stage unit that
+instantiates them):
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `dem_sfu_top` (with `dem_reset_sync`) | 47 of 47 (100%) | 44 of 44 (100%) |
+| `dem_sfu_ctr` | 36 of 36 (100%) | 8 of 8 (100%) |
+| `dem_sfu_mtr` (with `dem_sfu_mtr_mul`) | 146 of 146 (100%) | 48 of 48 (100%) |
+| `dem_sfu_cmd` (with its register file, counts, `dem_cmd_axil` and `dem_fifo`) | 193 of 193 (100%) | 125 of 126 (99.2%) |
+| memories (`dem_ram_tp`, `dem_ram_sp`) | 5 of 5 (100%) | 9 of 9 (100%) |
+| overall | 427 of 427 (100%) | 234 of 235 (99.6%) |
+
+One line is excluded with its reason (the default arm of the top's slot
+kind case, which the command unit never offers). The open branch is a
+global count's carry into its high half, which needs 2^32 packets. Every
+bin listed in the stage's section of the test plan was hit: 68 bins over
+eight cover points.
+
+Formal proofs at the stage's formal size (four counters and four meters,
+8-bit timestamp), measured by `make formal`, with their harnesses,
+stand-ins, assumptions and lemmas in `doc/formal.rst`. Every job is
+unbounded, by k-induction with lemmas proved in the same run, and each
+property is also a concurrent assertion in the stage's bound checkers:
+
+| Job | Properties | Kind | Run time |
+|---|---|---|---|
+| `sfu_order` | every slot's counter state, meter buckets, elapsed time and configuration at `_l` equal a shadow stepped in slot order | k-induction, depth 12, and covers | SFU_T_ORDER |
+| `sfu_tokens` | no bucket above its burst or below zero | k-induction, depth 12, and covers | SFU_T_TOKENS |
+| `sfu_slot` | slot requests exactly by the specification's rule (at most one in 16 cycles, only with an injectable operation), on the command unit | k-induction, depth 6, and covers | SFU_T_SLOT |
+| `sfu_slot_top` | the same rule at the port, the first idle input cycle taken, and each operation's completion handed back with its kind, tag and stamp | k-induction, depth 4, and covers | SFU_T_SLOTTOP |
+| `sfu_queues` | command, answer and completion queues lose, repeat and change nothing | k-induction, depth 6 | SFU_T_QUEUES |
+| `sfu_axil` | AXI4-Lite responses held until taken, one per request, SLVERR on a doorbell to a full queue | k-induction, depth 6 | SFU_T_AXIL |
+| `sfu_progress` | a due REFRESH and then a software operation take the first idle input cycle, a REFRESH is dropped only after P packets in a row, and with an idle cycle in every P cycles each meter is refreshed within (M + 1) x P - 1 cycles | k-induction, depth 6, and covers | SFU_T_PROGRESS |
+
+The stage's 30 mutant rows (m61 to m90): 27 are killed by their tests and
+m77, m85 and m87 are proved equivalent (see Mutation testing above). None is
+waived.
+
+## Pipeline slice
+
+The slice test joins the two blocks as the integration example above
+describes: the flow build's results drive the stage's packet input cycle for
+cycle, and a pipeline head honors each slot request by holding `lkp_valid`
+low for one cycle. Both blocks have commands pending on their own AXI4-Lite
+slaves throughout, every result and completion of each block is checked
+against its own model, and every counter read of a flow equals the packets
+and bytes of that flow's hits that the exact-match model predicts. The
+testbench is in `dv/tb_slice` and the test plan describes it.
+
+| Figure | Required | Measured | Measured by |
+|---|---|---|---|
+| Lookups accepted with commands pending in both blocks and slot requests honored, 200,000 lookups | at least 15 in every 16 cycles | 200,000 in 218,533 cycles (14.64 per 16), 14 in the worst window: missed, see the known issues | `make tb-slice-rate-1` |
+| Counter reads of flows equal to the predicted hits | every read | 3,453 reads (739 clearing, 512 final) of 512 flows, all equal | `make tb-slice-rate-1` |
+
+`make tb-slice-counters-2` runs the same traffic over 50,000 lookups with
+every check but the rate target, so that the checks fail CI while the rate
+test is a known failure.
 
 ## Known issues
 
