@@ -239,7 +239,8 @@ MODIFY and SEARCH running and a lookup offered every cycle, measured by
 
 Full-size synthesis at 450 MHz (2.22 ns) on ASAP7 at the slow corner, all
 memories mapped to `fakeram7_2048x39` macros, measured by `make synth-flow`
-and `make synth-host` on the release RTL (148 s and 42 s):
+and `make synth-host` on the release 1.1 RTL (22 s and 10 s on four
+threads), which gave the same figures as at release 1.0:
 
 | Unit | Flow cells | Host cells |
 |---|---|---|
@@ -261,7 +262,8 @@ known issues).
 
 Layout at 256 buckets per way, 450 MHz, ASAP7, each build taken whole,
 measured by `make pnr-flow` (3 cores) and `make pnr-host` (2 cores), run side
-by side on the release RTL; see `doc/layout.rst`:
+by side on the release 1.1 RTL, which gave the same slacks, cells and
+routes as at release 1.0; see `doc/layout.rst`:
 
 | Figure | Flow | Host |
 |---|---|---|
@@ -274,20 +276,15 @@ by side on the release RTL; see `doc/layout.rst`:
 | Standard cells, macros | 414,596, 135 | 174,172, 55 |
 | Design area, utilization | 144,387 um2, 41.7% | 64,517 um2, 41.3% |
 | Power at 450 MHz, WC / BC | 224.0 / 251.0 mW | 96.4 / 110.0 mW |
-| Layout run time | 32.3 min | 19.5 min |
-| Routed netlist equivalent to the RTL | yes (109 s) | yes (136 s) |
-
-The equivalence check was repeated on the final RTL, whose only change
-since the layout run adds unused localparams to the shared include file:
-both routed netlists are equivalent to it (`make pnr-equiv-flow`, 160 s,
-and `make pnr-equiv-host`, 73 s).
+| Layout run time | 23.5 min | 14.7 min |
+| Routed netlist equivalent to the RTL | yes (184 s) | yes (81 s) |
 
 `make gls` ran the `smoke` test on each build's synthesized netlist at the
-layout size from an unknown start state, on the final RTL: it passed in both
+layout size from an unknown start state, on the release 1.1 RTL: it passed in both
 builds, and every control output was known in every cycle after reset (2,660
 cycles checked in the flow build, 2,156 in the host build).
 
-`make soak`, run in parts on at most two cores, ran the random-traffic
+For release 1.0, `make soak`, run in parts on at most two cores, ran the random-traffic
 tests (`random`, `random_queued_rehash`, the REHASH, LOADPOLY, reset and
 learning tests) on the seeds of `dv/tests/cases/soak_seeds.txt`: 214 runs in
 Verilator and 152 in the simulator, all passed with no time-out. The
@@ -412,22 +409,22 @@ and its configuration memory in `fakeram_256x128` macros, measured by
 
 | Figure | Stage |
 |---|---|
-| Setup WNS, WC / BC | SFU_SETUP |
+| Setup WNS, WC / BC | +434.5 / +1,072.6 ps |
 | Setup TNS, WC / BC | 0 / 0 |
-| Hold WNS, WC / BC | SFU_HOLD |
+| Hold WNS, WC / BC | +42.7 / +12.9 ps |
 | Hold TNS, WC / BC | 0 / 0 |
 | Router DRC violations | 0 |
-| Nets routed | SFU_NETS |
-| Standard cells, macros | SFU_CELLS |
-| Design area, utilization | SFU_AREA |
-| Power at 450 MHz, WC / BC | SFU_POWER |
-| Layout run time | SFU_TIME |
-| Routed netlist equivalent to the RTL | SFU_EQ |
+| Nets routed | 51,311 of 51,311 |
+| Standard cells, macros | 47,088, 36 (32 `fakeregfile_128x64`, 4 `fakeram_256x128`) |
+| Design area, utilization | 21,683 um2, 41.4% |
+| Power at 450 MHz, WC / BC | 95.9 / 101.0 mW |
+| Layout run time | 1.6 min |
+| Routed netlist equivalent to the RTL | yes (14 s) |
 
 `make gls-sfu` ran the stage's `smoke` test at the layout size on its
 synthesized netlist from an unknown start state: it passed, and
 `sfu_out_valid`, `sfu_slot_req`, the AXI4-Lite valids and readies and `irq`
-were known in every cycle after reset (SFU_GLS cycles checked).
+were known in every cycle after reset (1,991 cycles checked).
 
 Line and branch coverage of the stage's RTL, merged over every top-level
 test of the stage on its first seed at each size it runs at (41 runs),
@@ -535,14 +532,40 @@ test is a known failure.
   `random_queued_rehash` rings it behind queued commands.
 - `make ci` takes about 40 minutes on this machine with the stateful stage,
   over the half hour it aims at, though under the hour that CI allows.
-- The stateful stage's line and branch coverage is not measured yet, and it
-  has no formal proofs, no layout and no gate-level run. Its covergroups
-  record the crosses of the test plan, but nothing checks that every bin
-  was hit.
-- The stage's timing report gives +155.1 ps on the committed-rate
+- The pipeline slice misses the lookup rate: with commands pending in both
+  blocks and every slot request honored, the lookup port accepts 200,000
+  lookups in 218,533 cycles, 14.64 per 16 and 14 in the worst window
+  (`make tb-slice-rate-1`, listed in `SLICE_KNOWN_FAIL`). The exact-match
+  unit takes a slot in up to one cycle in 16 at its own phase, and the stage
+  learns of that idle cycle only when it arrives 14 cycles later, so a
+  request that it raised meanwhile adds a second held cycle to the same
+  window. Neither block can see the other's next cycle, so the miss stays
+  while both keep their released ports.
+- The stage's proofs hold at its formal size only. The order and token jobs
+  use a stand-in for the command unit, whose two assumptions (nothing
+  offered during the init sweep, bursts of MTR_SET within range) the
+  command unit's checker holds in simulation only. The command unit's jobs
+  take completion data from free inputs, so they prove it passed on, not
+  right. No formal cover reaches a doorbell refused on a full queue or all
+  eight completions reserved; simulation covers both.
+- The stage's coverage runs each test on its first seed only, not on two
+  seeds as the exact-match unit's does, because further seeds reached
+  nothing more. One branch is open: a global count's carry into its high
+  half, which needs 2^32 packets.
+- The stage's timing report gives +181.2 ps on the committed-rate
   multiplier's sum at `_m2`, below the 200 ps that the estimate with wires
-  meets (+288.4 ps). The requirement names the estimate, and one reworking
-  of the meter pipeline was made for these figures.
+  meets (+283.8 ps). The requirement names the estimate, one reworking of
+  the meter pipeline was made for these figures, and the routed stage has
+  +434.5 ps at WC.
+- The layout widens the register file macros' M4 obstruction to the whole
+  macro in its own copy of the library, because their abstract leaves a
+  strip along each edge where the router lands pins too close to the
+  macros' power rails. The router's own check is the only DRC on those
+  pins.
+- The equivalence proofs of mutants m77 and m87 start the control registers
+  that they cannot pair at their reset values, so they cover the states
+  reached after a reset. m87's proof takes about ten minutes of `make
+  mutants`.
 - The global 64-bit counts read without tearing only as far as simulation
   shows: no test counts 2^32 packets, so CNT_x_HI is checked only while the
   high word is 0. A per-flow counter's carry across 2^32 is checked after a
