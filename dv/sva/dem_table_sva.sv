@@ -29,7 +29,12 @@ module dem_table_sva (
     upd_busy,
     upd_mig_state,
     upd_move_done,
-    upd_move_result
+    upd_move_result,
+    upd_spare,
+    upd_mig_from,
+    upd_mig_start,
+    upd_mig_resume,
+    mig_bucket
 );
   `include "dem_build.vh"
   `include "dem_defs.vh"
@@ -67,6 +72,11 @@ module dem_table_sva (
   input logic [DEM_MIG_BITS-1:0] upd_mig_state;
   input logic upd_move_done;
   input logic [DEM_MOVE_BITS-1:0] upd_move_result;
+  input logic [DEM_WAY_BITS-1:0] upd_spare;
+  input logic [DEM_WAY_BITS-1:0] upd_mig_from;
+  input logic upd_mig_start;
+  input logic upd_mig_resume;
+  input logic [DEM_BUCKET_BITS-1:0] mig_bucket;
 
   typedef logic [DEM_KEY_BITS-1:0] key_t;
 
@@ -277,6 +287,69 @@ module dem_table_sva (
       commit_done |-> !commit_bad_word)
   else $error("bucket word breaks digest uniqueness or occupancy after a WRITE");
 
+  // A WRITE is planned from the bucket words its PROBE read, and no other
+  // write lands in between, so it changes at most one slot of each bucket
+  // (the slot it fills, empties or hands to a relocated entry)
+  function automatic int changed_slots(input logic [DEM_BW_BITS-1:0] old_word,
+                                       input logic [DEM_BW_BITS-1:0] new_word);
+    changed_slots = 0;
+    for (int slot = 0; slot < DEM_SLOTS; slot++) begin
+      if (old_word[DEM_BW_VALID_LSB+slot] != new_word[DEM_BW_VALID_LSB+slot] ||
+          (old_word[DEM_BW_VALID_LSB+slot] &&
+           old_word[DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS] !=
+           new_word[DEM_BW_DIGEST_LSB+slot*DEM_DIGEST_BITS+:DEM_DIGEST_BITS])) begin
+        changed_slots++;
+      end
+    end
+  endfunction
+
+  for (genvar way = 0; way < DEM_WAYS; way++) begin : g_plan
+    logic plan_ok_f;
+
+    assign plan_ok_f = changed_slots(
+        bucket_word[way][upd_bkt_addr[way*DEM_BUCKET_BITS+:DEM_BUCKET_BITS]],
+        upd_bkt_wdata[way*DEM_BW_BITS+:DEM_BW_BITS]
+    ) <= 1;
+
+    a_write_plan_current :
+    assert property (@(posedge clk) disable iff (!rst_n || !bkt_init_done)
+        write_at_f && upd_bkt_we[way] |-> plan_ok_f)
+    else $error("way %0d: bucket write changes more than one slot of the word in memory", way);
+  end
+
+  // The spare holds nothing outside a migration, and a walk leaves the old
+  // way's buckets empty behind it (the bucket number is stale in the cycle
+  // in which a new walk starts)
+  logic [DEM_WAYS-1:0] spare_empty;
+  logic [DEM_WAYS-1:0] walked_empty;
+
+  always_comb begin
+    for (int way = 0; way < DEM_WAYS; way++) begin
+      spare_empty[way]  = 1'b1;
+      walked_empty[way] = 1'b1;
+      for (int bucket = 0; bucket < DEM_BUCKETS; bucket++) begin
+        if (bucket_word[way][bucket][DEM_BW_VALID_LSB+:DEM_SLOTS] != '0) begin
+          spare_empty[way] = 1'b0;
+          if (bucket < mig_bucket) begin
+            walked_empty[way] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_spare_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !bkt_init_done)
+      upd_mig_state == DEM_MIG_IDLE |-> spare_empty[upd_spare])
+  else $error("spare way %0d holds an entry outside a migration", $sampled(upd_spare));
+
+  a_walked_buckets_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !bkt_init_done)
+      upd_mig_state != DEM_MIG_IDLE && !(upd_mig_start && !upd_mig_resume) |->
+      walked_empty[upd_mig_from])
+  else $error("old way %0d holds an entry below the walk's bucket %0d", $sampled(upd_mig_from),
+              $sampled(mig_bucket));
+
   // No key held twice across the ways and the stash, counted at every WRITE,
   // so a move that left its old copy for a later slot would show here
   a_key_once :
@@ -416,5 +489,10 @@ bind dem_top dem_table_sva u_dem_table_sva (
     .upd_busy(upd_busy),
     .upd_mig_state(upd_mig_state),
     .upd_move_done(upd_move_done),
-    .upd_move_result(upd_move_result)
+    .upd_move_result(upd_move_result),
+    .upd_spare(upd_spare),
+    .upd_mig_from(upd_mig_from),
+    .upd_mig_start(upd_mig_start),
+    .upd_mig_resume(upd_mig_resume),
+    .mig_bucket(mig_bucket)
 );
