@@ -8,7 +8,7 @@ FORMAL_TIMEOUT ?= 900
 # Jobs too slow for make ci, run by make formal-long with their own time limit
 FORMAL_LONG ?= table_buckets_long table_keys_long table_place table_place_reach \
   table_move table_move_lookup table_move_reach table_swap table_swap_lookup \
-  table_swap_reach
+  table_swap_reach table_induct
 FORMAL_LONG_TIMEOUT ?= 3600
 
 formal_run = python3 dv/formal/run_formal.py --build $(BUILD)/formal --parallel $(FORMAL_JOBS) \
