@@ -139,11 +139,18 @@ The results below give each proof's depth and the events within it.
      - copies of the tracked key, every cycle
      - copies of every key touched by a WRITE, once its writes have landed
    * - A valid slot holds a key that hashes to its bucket and digest
-     - the tracked key, every cycle
+     - the tracked key, every cycle, and every slot in ``table_induct``
      - not checked (simulation runs the real hash)
    * - The spare holds nothing outside a migration
      - every bucket of the spare, every cycle
-     - not checked
+     - every bucket of the spare, every cycle
+   * - The old way's buckets behind a running or paused walk are empty
+     - every bucket, every cycle (``table_induct`` only)
+     - every bucket, every cycle
+   * - A WRITE changes at most one slot of each bucket word in memory, because
+       no other write lands between its PROBE and its WRITE
+     - the stronger lemmas of ``table_induct`` (see Unbounded proof)
+     - every bucket word written
    * - A lookup reports at most one hit
      - every lookup at the select stage, ways and stash together
      - every lookup at the select stage
@@ -162,6 +169,82 @@ The results below give each proof's depth and the events within it.
 
 The progress bounds and the formula behind them are described under
 Progress bounds below.
+
+Unbounded proof
+~~~~~~~~~~~~~~~
+
+``table_induct`` is an attempt to prove the bucket and key properties for
+every command sequence and every run length, by k-induction. It does not
+close yet, and the bounded jobs above remain the proof of record. It runs
+the harness with free commands and reset in any cycle, and the command keys
+are free as well (``DEM_FORMAL_ANY_KEY``), because the bound on runs that
+lets the bounded jobs draw keys from the set of six does not apply here.
+Keys outside the set share one hash entry per way, so the hash is still a
+fixed but free function. There are no lookups (``DEM_FORMAL_NO_LOOKUPS``),
+which loses nothing for the table, as explained for the scenario jobs. The
+job asserts the properties of ``table_buckets`` and ``table_keys``, no key
+held twice for every pair of entries rather than for the tracked key, and
+the lemmas below. Each lemma is an assertion of the same job and none is
+assumed.
+
+The lemmas were found by reading the induction trace that sby writes when
+the step fails, finding the unreachable state it starts from, and stating
+the fact that rules it out:
+
+* Engine control. The slot scheduler's gap count, and the slot kinds, masks,
+  keys and scan addresses on the spine, follow from the age of the engine's
+  last granted slot. The request flags, the phase and the opcode agree with
+  the sequencer state (a DELETE or MODIFY never reaches a victim PROBE, a
+  SEARCH never reaches the decide state, a move is an INSERT of the walk).
+  The walk runs exactly while the roles say so. These hold because the
+  engine runs one operation at a time and each register is loaded only in
+  the state that the lemma names. ``upd_progress`` proves the same kind of
+  facts on the engine alone.
+* Reset and the sweep. The reset synchronizer holds the units in reset for
+  the first three cycles, the spine is empty during a reset, the stash is
+  empty until the sweep is done, and the sweep leaves every bucket behind it
+  empty.
+* Stage registers. The hash of each way, and the bucket and digest at
+  ``_m`` and ``_d``, are those of the key at that stage, and a PROBE's or
+  SCAN's bucket word at ``_m`` and ``_d`` equals the memory. A PROBE of a
+  key that a probed way or the stash holds is flagged as a match or hit at
+  every stage from ``_d`` to ``_s``, and every hit names a valid slot or
+  stash entry that holds the key, so there is at most one. A move's SCAN
+  reads the lowest valid slot of its bucket.
+* The write plan agrees with what it was planned from. In the WRITE state
+  the plan registers equal the placement choice, the first PROBE's victim
+  fields, the cleared word of a DELETE, the vacated word of a move or the
+  stash entry, whichever the decide state chose, and once spread, the write
+  registers of every way equal the plan. Only a PROBE or a SCAN loads these
+  sources, and none comes between the decide state and the WRITE.
+* No table write happens between an operation's PROBE and its own WRITE.
+  Until the bucket write of the operation's WRITE lands, the captured bucket
+  words equal the memory, the first PROBE's words equal it except for the
+  digest planned for the victim slot, the victim slot is valid and holds the
+  captured victim key, the bucket scanned by a move still holds the move's
+  key in its lowest valid slot, and a DELETE or MODIFY still finds its key
+  where it hit. Slots are 16 cycles apart, only WRITE slots write, and the
+  spine lemma shows that the only WRITE on the spine is the operation's own.
+* Every bucket word the engine holds is well formed: the captured words of
+  the candidate ways, the insert words, the chosen word, the victim words,
+  the cleared and vacated words, and the words of the plan and the write
+  port. A candidate way without a digest match does not hold the probed
+  digest. Each is read from memory and changes one slot in a way that keeps
+  its digests unique and its occupancy exact.
+* Every valid slot's key hashes to its bucket and digest, for every slot.
+  The buckets and digests an operation captured are those of the key it
+  probed, and the victim slot's new digest is that of the operation's key.
+* An INSERT that found no copy of its key at its first PROBE finds none
+  until its WRITE lands.
+* The old way's buckets behind the walk are empty (except in the cycle a new
+  walk starts, when the walk's bucket number is still the old one), and a
+  SCAN that reports an empty bucket, and a walk end that is not a pause,
+  see empty buckets. Outside a migration no operation writes into the spare.
+
+The simulation checker holds three of these lemmas as well (see the table
+above). Every run of ``table_induct`` passed its base case, which checks the
+lemmas only to its own depth from reset, and none of them was shown false.
+The results are under Results below.
 
 Slot scheduler, queues and AXI4-Lite
 ------------------------------------
@@ -331,7 +414,8 @@ machine, about nine minutes for the four that ``make formal`` runs. The
 other jobs run outside CI, by ``make formal-long``: two deeper ones with
 any commands, which reach the second table write (about cycle 74), and the
 scenario jobs, whose events are shown by their reach jobs at the cycles
-given. Every job listed passed.
+given. Every job listed passed except ``table_induct``, which is described
+below the table.
 
 .. list-table::
    :header-rows: 1
@@ -427,6 +511,13 @@ given. Every job listed passed.
      - cover, depth 95 to 130
      - role swap (113), lookup of the key across the swap (115)
      - 2 min (115 s)
+   * - ``table_induct``
+     - as ``table_buckets`` and ``table_keys``, no key held twice for every
+       pair of entries, and the lemmas
+     - any commands and keys, no lookups
+     - k-induction, depth 3
+     - base case passed, induction step fails (UNKNOWN)
+     - 2 min (140 s)
 
 The cycle of a relocation, stash entry or move is the one in which its key
 bank write lands, and the lookup across the swap is counted at its result.
@@ -441,6 +532,20 @@ role swap after a move, are reached by the reach jobs but lie past the
 proofs' depths. The swap scenario exists to
 bring a role swap, with a present key looked up across it, within a
 proof's depth.
+``table_induct`` does not close. Its last run, at depth 3, fails the
+induction step from a move just past its SCAN whose scanned bucket is empty
+in memory: the SCAN's result at ``_d`` is not yet tied to the bucket word by
+a lemma. Each lemma added so far has moved the counterexample to another
+stage of the pipeline, and none has been found false. Runs at depth 6
+and 10, with fewer lemmas for the short pipeline stages, got no answer from
+the solver on their last step: at depth 6 it ran 10 minutes with yices and 16
+and 30 minutes in two runs with bitwuzla, and at depth 10 it ran 13 minutes
+with yices, before they were stopped. abc pdr on the bucket properties alone, without the lemmas, reached
+frame 80 in 12 minutes with no answer and was stopped. The bounded jobs
+above are therefore still the proof of the table invariants, and the deepest
+bound reached with any command sequence is 80 (``table_buckets_long`` and
+``table_keys_long``).
+
 The engines were compared on the placement proof. With reset and command
 timing free, ``abc bmc3`` and ``smtbmc`` with yices both slowed to 30 to 100
 seconds a step before step 60, far too slow for depth 145. With the
@@ -535,9 +640,9 @@ of the free harness.
 Not proved
 ----------
 
-None of the table properties is proved unbounded. k-induction would need
-invariants on the update engine's internal registers, which the harness
-leaves alone so that it depends only on the units' ports and the memories.
+None of the table properties is proved unbounded. ``table_induct`` states
+the invariants on the update engine's internal registers that k-induction
+needs, but its induction step does not close yet (see Results).
 The progress bounds are proved at the formal size only, on the update and
 migration engines with free neighbours (see Progress bounds). The flow and
 host figures rest on the same formula and on the bound checker in

@@ -423,6 +423,11 @@ two-port RAM's testbenches and the model's self-test) all passed and took
   after a move (DR2) are reached by cover jobs but lie past every proof's
   depth. They, moves into the spare, paused or resumed walks and commands
   between moves are checked by `dem_table_sva` in simulation only.
+- The unbounded proof of the bucket and key invariants (`table_induct`, in
+  `make formal-long`) does not close: its k-induction step at depth 3 still
+  fails on a move's SCAN result, which no lemma ties to the bucket word yet,
+  and runs at depth 6 and 10 gave no answer within 10 to 30 minutes. It ends
+  UNKNOWN, so `make formal-long` fails.
 - The depths of the scenario jobs are the last step each passed in a deeper
   run that was stopped, and `make formal-long` was not run as a whole for
   the release.
