@@ -340,6 +340,10 @@ release run of `make ci` (two jobs at a time), and those of the
 | `table_move`, `table_move_lookup` | the same, and at most one hit and exactly one for a present key, across a move (cycle 93); scenario: one INSERT, then REHASH | bounded, depths 142 and 140 (`make formal-long`) | 2,480 s, 2,490 s |
 | `table_swap`, `table_swap_lookup` | every table property across a REHASH role swap (cycle 113) with a present key looked up across it; scenario: REHASH, then one INSERT | bounded, depths 115 and 125 (`make formal-long`) | 1,865 s, 1,139 s |
 | `table_place_reach`, `table_move_reach`, `table_swap_reach` | cover: relocation, stash entry (cycle 141), move, swap after a move (161) with the moved key looked up across it (163), swap (113) | cover (`make formal-long`) | 207 s, 669 s, 115 s |
+| `table_spare`, `table_spare_lookup` | every table property across a move into the spare (cycle 125); scenario: two INSERTs, then REHASH | bounded, depth 135 (`make formal-long`) | 1,941 s, 613 s |
+| `table_pause_lookup` | at most one hit and exactly one for a present key across a full stash (333), a pause (453), the resume (479), a move into the spare (525) and the swap (577), along one fixed trace with free lookups | bounded, depth 590 (`make formal-long`) | 332 s |
+| `table_spare_reach`, `table_pause_reach` | cover: move into the spare (125) and the swap after it (193) with the moved key looked up across it (195); the events of the pause trace | cover (`make formal-long`) | 567 s, 1,017 s |
+| `table_induct` | digests unique, occupancy, no key held twice for every pair of entries, with 120 lemmas; any commands and keys | k-induction, depth 3 (`make formal-long`): fails, UNKNOWN | 140 s |
 
 Mutation testing (`make mutants`, 60 rows in two draws): 55 of the 60 faults
 are killed, three of them by formal jobs (m35 by `cmd_axil`, m50 and m60 by
@@ -500,17 +504,21 @@ test is a known failure.
   most one hit and exactly one for a present key) are proved only by bounded
   model checking from reset. With any command sequence the proofs reach two
   table writes (depth 52 to 60 in `make formal`, 80 in `make formal-long`).
-  Relocation, a move and the REHASH role swap are proved only in fixed
-  command scenarios in `make formal-long` (see `doc/formal.rst`), and a lone
-  key's move goes to the other active way. A stash entry and the swap right
-  after a move (DR2) are reached by cover jobs but lie past every proof's
-  depth. They, moves into the spare, paused or resumed walks and commands
-  between moves are checked by `dem_table_sva` in simulation only.
+  Relocation, a move into the other active way, a move into the spare and
+  the REHASH role swap are proved only in fixed command scenarios in `make
+  formal-long` (see `doc/formal.rst`), and a paused and resumed walk only
+  along one fixed trace and only for lookups (`table_pause_lookup`). A stash
+  entry, the swap right after a move (DR2) and the swap after a move into
+  the spare are reached by cover jobs but lie past every proof's depth. They,
+  relocation or stash entry during a walk and commands between moves are
+  checked by `dem_table_sva` in simulation only.
 - The unbounded proof of the bucket and key invariants (`table_induct`, in
-  `make formal-long`) does not close: its k-induction step at depth 3 still
-  fails on a move's SCAN result, which no lemma ties to the bucket word yet,
-  and runs at depth 6 and 10 gave no answer within 10 to 30 minutes. It ends
-  UNKNOWN, so `make formal-long` fails.
+  `make formal-long`) does not close after two attempts (some 20 runs that
+  each added lemmas, at depths 3 to 10, and abc pdr). Its k-induction step
+  at depth 3 still fails on a move's SCAN result, which no lemma ties to the
+  bucket word yet, and runs at depth 6 and 10 gave no answer within 10 to 30
+  minutes. It ends UNKNOWN, so `make formal-long` fails. Its 120 lemmas are
+  checked only by its base cases from reset.
 - The depths of the scenario jobs are the last step each passed in a deeper
   run that was stopped, and `make formal-long` was not run as a whole for
   the release.
