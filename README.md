@@ -453,19 +453,20 @@ eight cover points.
 
 Formal proofs at the stage's formal size (four counters and four meters,
 8-bit timestamp), measured by `make formal`, with their harnesses,
-stand-ins, assumptions and lemmas in `doc/formal.rst`. Every job is
-unbounded, by k-induction with lemmas proved in the same run, and each
+stand-ins, assumptions and lemmas in `doc/formal.rst`, with run times from
+one run of `make formal` on the release RTL, four jobs at a time. Every job
+is unbounded, by k-induction with lemmas proved in the same run, and each
 property is also a concurrent assertion in the stage's bound checkers:
 
 | Job | Properties | Kind | Run time |
 |---|---|---|---|
-| `sfu_order` | every slot's counter state, meter buckets, elapsed time and configuration at `_l` equal a shadow stepped in slot order | k-induction, depth 12, and covers | SFU_T_ORDER |
-| `sfu_tokens` | no bucket above its burst or below zero | k-induction, depth 12, and covers | SFU_T_TOKENS |
-| `sfu_slot` | slot requests exactly by the specification's rule (at most one in 16 cycles, only with an injectable operation), on the command unit | k-induction, depth 6, and covers | SFU_T_SLOT |
-| `sfu_slot_top` | the same rule at the port, the first idle input cycle taken, and each operation's completion handed back with its kind, tag and stamp | k-induction, depth 4, and covers | SFU_T_SLOTTOP |
-| `sfu_queues` | command, answer and completion queues lose, repeat and change nothing | k-induction, depth 6 | SFU_T_QUEUES |
-| `sfu_axil` | AXI4-Lite responses held until taken, one per request, SLVERR on a doorbell to a full queue | k-induction, depth 6 | SFU_T_AXIL |
-| `sfu_progress` | a due REFRESH and then a software operation take the first idle input cycle, a REFRESH is dropped only after P packets in a row, and with an idle cycle in every P cycles each meter is refreshed within (M + 1) x P - 1 cycles | k-induction, depth 6, and covers | SFU_T_PROGRESS |
+| `sfu_order` | every slot's counter state, meter buckets, elapsed time and configuration at `_l` equal a shadow stepped in slot order | k-induction, depth 12, and covers | 66 s |
+| `sfu_tokens` | no bucket above its burst or below zero | k-induction, depth 12, and covers | 11 s |
+| `sfu_slot` | slot requests exactly by the specification's rule (at most one in 16 cycles, only with an injectable operation), on the command unit | k-induction, depth 6, and covers | 15 s |
+| `sfu_slot_top` | the same rule at the port, the first idle input cycle taken, and each operation's completion handed back with its kind, tag and stamp | k-induction, depth 4, and covers | 19 s |
+| `sfu_queues` | command, answer and completion queues lose, repeat and change nothing | k-induction, depth 6 | 50 s |
+| `sfu_axil` | AXI4-Lite responses held until taken, one per request, SLVERR on a doorbell to a full queue | k-induction, depth 6 | 7 s |
+| `sfu_progress` | a due REFRESH and then a software operation take the first idle input cycle, a REFRESH is dropped only after P packets in a row, and with an idle cycle in every P cycles each meter is refreshed within (M + 1) x P - 1 cycles | k-induction, depth 6, and covers | 20 s |
 
 The stage's 30 mutant rows (m61 to m90): 27 are killed by their tests and
 m77, m85 and m87 are proved equivalent (see Mutation testing above). None is
