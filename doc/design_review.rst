@@ -149,8 +149,9 @@ which ``make test`` runs on the seeds of ``dv/tests/cases/sfu_seeds.txt``.
        most once in 16 cycles counted from the last request or the last
        idle input cycle.
      - ``slot_pacing`` (14-cycle round trip), ``slot_full_cpl``,
-       ``slot_init``, and the pacing assertions of the top's and the
-       command unit's checkers
+       ``slot_init``, the pacing assertions of the top's and the command
+       unit's checkers, the proofs ``sfu_slot`` and ``sfu_slot_top``, and
+       the pipeline slice's ``rate`` test
    * - SR2
      - Medium
      - A meter at 10/20 Mb/s with 1 MiB bursts is empty under a 100 Gb/s
@@ -169,7 +170,8 @@ which ``make test`` runs on the seeds of ``dv/tests/cases/sfu_seeds.txt``.
      - The last multiply stage forms A - N, A - burst and burst < N, and
        the compare with N uses min(x, B) < N exactly when x < N or B < N.
        The loop is a history mux, two-input adds and one four-way select.
-     - ``make synth-sfu`` (full size, 450 MHz)
+     - ``make synth-sfu`` (full size, 450 MHz), ``make pnr-sfu`` (layout
+       size, 450 MHz)
    * - SR4
      - Medium
      - At a reduced timestamp width with idle cycles starved, a meter's
@@ -183,4 +185,4 @@ which ``make test`` runs on the seeds of ``dv/tests/cases/sfu_seeds.txt``.
        refreshes at those slots, and completions carry a 32-bit cycle
        stamp that does not depend on the timestamp width.
      - ``starve_honored`` and ``starve_unhonored`` at the narrow timestamp
-       size
+       size, and the proof ``sfu_progress``
