@@ -167,7 +167,7 @@ up with the result. The pipeline head honors `sfu_slot_req` by holding
 |---|---|
 | `rtl/` | RTL, one module per file; `flow.f` and `host.f` list each build of the exact-match unit and `sfu.f` the stateful stage; `include/` holds the shared localparams (`dem_sfu_defs.vh` for the stage) |
 | `rtl/macros/` | Simulation models of the ASAP7 memory and register file macros used in synthesis |
-| `dv/` | Testbench: reference model, scoreboard, stimulus classes, covergroups, environment and tests (`tb/`), bound checkers (`sva/`), the hash generator's own testbench (`hash/`), formal harnesses and jobs (`formal/`), coverage (`coverage/`), gate-level runs (`gls/`), mutation testing (`mutants/`), test inputs (`tests/cases/`); the stateful stage's testbench and reference model (`tb_sfu/`), the meter pipeline's own testbench (`tb_sfu_mtr/`) and the two-port RAM wrapper's testbench (`tb_ram_tp/`) |
+| `dv/` | Testbench: reference model, scoreboard, stimulus classes, covergroups, environment and tests (`tb/`), bound checkers (`sva/`), the hash generator's own testbench (`hash/`), formal harnesses and jobs (`formal/`), coverage (`coverage/`), gate-level runs (`gls/`), mutation testing (`mutants/`), test inputs (`tests/cases/`); the stateful stage's testbench and reference model (`tb_sfu/`), the meter pipeline's own testbench (`tb_sfu_mtr/`) and the two-port RAM wrapper's testbench (`tb_ram_tp/`); the pipeline slice's testbench (`tb_slice/`) |
 | `doc/` | Interface specifications and design notes of both blocks, design review, test plan, formal proofs, layout |
 | `sw/` | Register headers for software, one per block |
 | `syn/` | Constraints and notes for synthesis |
