@@ -309,7 +309,10 @@ macro models are not counted; exclusions in `dv/coverage/exclusions.tsv`):
 | `dem_top` | 27 of 27 (100%) | 10 of 10 (100%) |
 | overall | 942 of 942 (100%) | 566 of 566 (100%) |
 
-Four source lines are excluded, each with its reason. Every bin listed in
+Four source lines are excluded, each with its reason, and the register
+offset function of the AXI include file is not instrumented, because it is
+compiled into every module that includes the file and most never call it
+(a pragma in `rtl/include/dem_axil.vh`). Every bin listed in
 the test plan (`doc/test_plan.rst`) was hit: 84 bins over the nine cover
 points. The 130 instrumented runs took 664 s with 8 jobs in the release run of
 `make ci`.
