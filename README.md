@@ -204,13 +204,19 @@ also runs them) and `make soak` (the random-traffic tests on the extra seeds
 of `dv/tests/cases/soak_seeds.txt`). Which tool runs each step, and its
 version, is in `tools/README.rst`.
 
-`.ci/run` took 2,428 s (40.5 minutes) with the stateful stage, from a clean
-clone with an empty HOME on this team's 8-core machine, and passed: 202
-tests (113 of the exact-match unit, 89 of the stage), 130 coverage runs, 12
-formal jobs and 90 mutant rows. The run was made on commit fc3a54b, and the
-commits after it change only the README. It is under the hour that CI
-allows but over the half hour it aims at. For release 1.0 alone it took
-2,196 s.
+For release 1.1, `.ci/run` was run twice from a clean clone with an empty
+HOME on this team's 8-core machine. Both runs passed `make lint`, `make
+elab` and `make test` (205 tests: 113 of the exact-match unit, 90 of the
+stateful stage and 2 of the pipeline slice, with `tb-slice-rate-1` a known
+failure) and all 173 coverage runs, and both failed in the coverage report,
+which found the AXI include file's offset function counted in many modules.
+With that fixed, `make coverage`, `make formal` and `make mutants` were run
+again on the fixed commit in the second run's clone, and passed. Measured
+there: lint, elab and test 470 s, coverage 917 s, formal 244 s and
+mutants 727 s, so `make ci` takes about 39 minutes (2,358 s), under the
+hour that CI allows but over the half hour it aims at. The whole `.ci/run`
+has not been run on the final commit in one go. For release 1.0 alone it
+took 2,196 s.
 
 ## Measured results of the exact-match unit
 
@@ -314,8 +320,8 @@ offset function of the AXI include file is not instrumented, because it is
 compiled into every module that includes the file and most never call it
 (a pragma in `rtl/include/dem_axil.vh`). Every bin listed in
 the test plan (`doc/test_plan.rst`) was hit: 84 bins over the nine cover
-points. The 130 instrumented runs took 664 s with 8 jobs in the release run of
-`make ci`.
+points. The 173 instrumented runs of both blocks took 852 s with 8 jobs in
+the release 1.1 run of `make coverage`.
 
 Formal proofs at the formal size (two active ways and the spare, 8-bit keys,
 4 buckets, 4 stash entries), measured by `make formal` and
@@ -547,8 +553,9 @@ test is a known failure.
   full-size memories are synthesized but never placed.
 - The `random` test rings a REHASH only on an idle command queue.
   `random_queued_rehash` rings it behind queued commands.
-- `make ci` takes about 40 minutes on this machine with the stateful stage,
-  over the half hour it aims at, though under the hour that CI allows.
+- `make ci` takes about 39 minutes on this machine with both blocks, over
+  the half hour it aims at, though under the hour that CI allows, and its
+  time was measured in two parts (see Building and testing).
 - The pipeline slice misses the lookup rate: with commands pending in both
   blocks and every slot request honored, the lookup port accepts 200,000
   lookups in 218,533 cycles, 14.64 per 16 and 14 in the worst window
