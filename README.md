@@ -211,7 +211,7 @@ stateful stage and 2 of the pipeline slice, with `tb-slice-rate-1` a known
 failure) and all 173 coverage runs, and both failed in the coverage report,
 which found the AXI include file's offset function counted in many modules.
 With that fixed, `make coverage`, `make formal` and `make mutants` were run
-again on the fixed commit in the second run's clone, and passed. Measured
+again on the fixed commit in the second run's clone, and passed (the commits after it change only the README). Measured
 there: lint, elab and test 470 s, coverage 917 s, formal 244 s and
 mutants 727 s, so `make ci` takes about 39 minutes (2,358 s), under the
 hour that CI allows but over the half hour it aims at. The whole `.ci/run`
