@@ -133,64 +133,12 @@ after ``rst_n`` is released.
 Results
 -------
 
-Both builds meet every sign-off rule at both corners. The figures below
-were measured by ``make pnr-flow PNR_CORES=3`` and ``make pnr-host
-PNR_CORES=2``, run side by side on a machine shared with other jobs, and the
-equivalence check proved each routed netlist against the RTL it was built
-from, the RTL of release 1.0. The only later RTL change adds unused
-localparams to the shared include file, and ``make pnr-equiv-flow`` and
-``make pnr-equiv-host`` proved both routed netlists equivalent to the
-changed RTL as well. Slacks are after extraction of the routed wires. Cells
-exclude taps and fillers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Flow
-     - Host
-   * - Setup worst slack, WC / BC
-     - +261.0 ps / +870.6 ps
-     - +572.3 ps / +1,067.2 ps
-   * - Setup TNS, WC / BC
-     - 0 / 0
-     - 0 / 0
-   * - Hold worst slack, WC / BC
-     - +45.5 ps / +15.6 ps
-     - +30.7 ps / +16.9 ps
-   * - Hold TNS, WC / BC
-     - 0 / 0
-     - 0 / 0
-   * - Router DRC violations
-     - 0
-     - 0
-   * - Nets routed
-     - 423,043 of 423,043
-     - 177,949 of 177,949
-   * - Standard cells
-     - 414,596
-     - 174,172
-   * - Macros
-     - 135
-     - 55
-   * - Design area (cells and macros)
-     - 144,387 um2
-     - 64,517 um2
-   * - Core area
-     - 345,910 um2
-     - 156,332 um2
-   * - Utilization
-     - 41.7%
-     - 41.3%
-   * - Power at 450 MHz, WC / BC
-     - 224.0 mW / 251.0 mW
-     - 96.4 mW / 110.0 mW
-   * - Layout, floorplan to final report
-     - 32.3 min on 3 cores
-     - 19.5 min on 2 cores
-   * - Equivalence of the routed netlist
-     - Equivalent, 135 macros compared at their pins
-     - Equivalent, 55 macros compared at their pins
+Both builds meet every sign-off rule at both corners. ``make pnr-flow``
+and ``make pnr-host`` were run on the release 1.1 RTL, and the equivalence
+check proved each routed netlist equal to that RTL. Their figures are given
+in the README under Measured results of the exact-match unit. Slacks there
+are after extraction of the routed wires, and cells exclude taps and
+fillers.
 
 Most of the power is in the macros. In an earlier run of the flow build the
 key banks' read row select, which drives the read mux of a 320-bit word
@@ -198,29 +146,25 @@ across four rows of macros, was at about -350 ps after placement, and repair
 at clock tree synthesis and global routing brought it back to positive
 slack, so its margin depends on where the macros land.
 
-Gate-level runs, measured by ``make gls`` (seed 1):
+``make gls`` on the release 1.1 RTL (seed 1) passed in both builds. The
+README gives the cycles in which every control output was known, and the
+netlists and checks were these:
 
 .. list-table::
    :header-rows: 1
 
    * - Build
      - Cells
-     - Test
      - Lookups checked
      - Completions checked
-     - Cycles after reset with every control output known
    * - flow
      - 357,379
-     - ``smoke`` passed
      - 2,101
      - 15
-     - 2,660 of 2,660
    * - host
      - 158,481
-     - ``smoke`` passed
      - 1,600
      - 15
-     - 2,156 of 2,156
 
 Stateful stage
 --------------
@@ -306,66 +250,10 @@ the rule stays off for the stage too.
 Stage results
 ~~~~~~~~~~~~~
 
-The stage meets every sign-off rule at both corners. The figures below were
-measured by ``make pnr-sfu PNR_CORES=3`` from a clean ``build/pnr/sfu``,
-which took 266 s in all, on a machine shared with other jobs. Slacks are
-after extraction of the routed wires. Cells exclude taps and fillers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Stateful stage
-     - Make target
-   * - Setup worst slack, WC / BC
-     - +434.5 ps / +1,072.6 ps
-     - ``pnr-check-sfu``
-   * - Setup TNS, WC / BC
-     - 0 / 0
-     - ``pnr-check-sfu``
-   * - Hold worst slack, WC / BC
-     - +42.7 ps / +12.9 ps
-     - ``pnr-check-sfu``
-   * - Hold TNS, WC / BC
-     - 0 / 0
-     - ``pnr-check-sfu``
-   * - Router DRC violations
-     - 0
-     - ``pnr-check-sfu``
-   * - Nets routed
-     - 51,311 of 51,311
-     - ``pnr-check-sfu``
-   * - Standard cells
-     - 47,088 (40,333 after synthesis)
-     - ``pnr-check-sfu``
-   * - Macros
-     - 36
-     - ``pnr-check-sfu``
-   * - Design area (cells and macros)
-     - 21,683 um2
-     - ``pnr-check-sfu``
-   * - Core area
-     - 52,324 um2
-     - ``pnr-check-sfu``
-   * - Utilization
-     - 41.4%
-     - ``pnr-check-sfu``
-   * - Power at 450 MHz, WC / BC
-     - 95.9 mW / 101.0 mW
-     - ``pnr-check-sfu``
-   * - Layout, floorplan to final report
-     - 2.7 min on 3 cores (223 s with the flow's own make)
-     - ``pnr-layout-sfu``
-   * - Synthesis at the layout size
-     - 9 s on 3 threads
-     - ``pnr-synth-sfu``
-   * - Equivalence of the routed netlist
-     - Equivalent, 36 macros compared at their pins, in 28 s
-     - ``pnr-equiv-sfu``
-   * - Gate-level run, ``smoke`` (seed 1)
-     - Passed, 24 packets and 11 operations checked, every control output
-       known in 1,991 of 1,991 cycles after reset
-     - ``gls-sfu``
+The stage meets every sign-off rule at both corners, and its routed netlist
+is equivalent to the RTL. The figures of ``make pnr-sfu`` and ``make
+gls-sfu`` on the release 1.1 RTL are given in the README under Measured
+results of the stateful stage, counted as for the builds.
 
 The worst setup path at WC is the committed-rate multiplier's sum of chunk
 products (``mul_parts_m2`` to ``mul_high_m3``), which is also the latest
@@ -383,7 +271,8 @@ then sends packets and software operations, and the scoreboard checks every
 result and completion against the reference model. The bound checker
 ``dv/gls/dem_gls_sfu_known.sv`` fails the run if ``sfu_out_valid``,
 ``sfu_slot_req``, any AXI valid or ready, or ``irq`` is X or Z in any cycle
-after ``rst_n`` is released. The same test passes on the RTL at this size.
+after ``rst_n`` is released. On seed 1 it checks 24 packets and 11
+operations, and the same test passes on the RTL at this size.
 
 Not run
 -------
