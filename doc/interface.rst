@@ -374,15 +374,19 @@ it, so no lookup ever sees the key in both ways or in neither. When f is
 empty the roles swap and REHASH completes with OK and the number of entries
 moved. If an entry finds no place and the stash is full, the walk pauses at
 that entry and REHASH completes with STASHFULL and the moves so far. The
-move count always runs from the start of the walk, across resumes, and the
-completion of a resumed walk carries the software tag of the REHASH that
-resumed it. A resume with no room freed pauses again at once and completes
-with STASHFULL and the same move count. Nothing is lost, and lookups keep
-probing both ways. Software frees space (for example by deleting stashed
-keys) and sends the same REHASH again to resume. While a walk runs, any
-REHASH returns BUSY. While one is paused, a REHASH naming the same f and s
-resumes it, and any other returns BUSY. With no migration, a REHASH whose f
-is the spare or whose s is not the spare returns BADARG.
+pause is decided when the walk step that probes that entry finds no place.
+At most one command or learn insert can start after that step and before the
+REHASH completes, and it takes a lower number than the REHASH, so a stash
+entry can be free when STASHFULL is read. Software then sends the REHASH
+again. The move count always runs from the start of the walk, across
+resumes, and the completion of a resumed walk carries the software tag of
+the REHASH that resumed it. A resume with no room freed pauses again at once
+and completes with STASHFULL and the same move count. Nothing is lost, and
+lookups keep probing both ways. Software frees space (for example by
+deleting stashed keys) and sends the same REHASH again to resume. While a
+walk runs, any REHASH returns BUSY. While one is paused, a REHASH naming the
+same f and s resumes it, and any other returns BUSY. With no migration, a
+REHASH whose f is the spare or whose s is not the spare returns BADARG.
 
 Argument checks
 ~~~~~~~~~~~~~~~
@@ -426,10 +430,11 @@ and the operations that run beside them take 43 onward, and its completion
 carries CPL_WALK_SEQ 42 and, in CPL_SEQ, the number it takes when the walk
 ends.
 
-Round-robin gives the walk at most one command and one learn insert
-between two of its moves, so one part of a walk spans fewer than 65,536
-numbers in both builds, and CPL_WALK_SEQ is read as the latest number at
-or below the same completion's CPL_SEQ.
+Round-robin gives the walk at most one command and one learn insert between
+two of its steps, where a step either moves one entry or finds the walk's
+bucket empty and goes on to the next, so one part of a walk spans fewer than
+65,536 numbers in both builds, and CPL_WALK_SEQ is read as the latest number
+at or below the same completion's CPL_SEQ.
 
 Because the walk order is fixed, the table after any sequence number can be
 worked out by applying the completed commands and the moves in number
@@ -499,13 +504,19 @@ In the flow build a lookup that misses can teach the table its key. The
 tag's bits [15:12] select one of 16 learn profiles, each with an enable
 bit and a default action. A lookup that misses under an enabled profile
 offers its key to the learn unit as its result leaves the select stage.
+The enable is read in the cycle the miss is at the select stage, so a
+write of LRN_PROFILE performed in an earlier cycle applies to that miss and
+one performed in that cycle does not.
 
 The learn unit holds up to 16 pending keys. A key that is already pending
-is dropped without a count, so back-to-back misses of one new key learn it
-once. A miss counts as a duplicate if its key was pending in the cycle its
-result was at the select stage (also when that entry was released in the
-same cycle) or was taken by the miss one cycle ahead of it. The test for
-16 entries in use is made one cycle later. A new key is queued for an
+is dropped without a count, also when all 16 entries are in use, so
+back-to-back misses of one new key learn it once. A miss counts as a
+duplicate if its key was pending in the cycle its result was at the select
+stage (also when that entry was released in the same cycle) or was taken
+by the miss one cycle ahead of it. The test for 16 entries in use is made
+one cycle later. It counts the entries in use at the start of that cycle,
+so an entry taken by the miss one cycle ahead counts as in use and one
+released in that cycle does not count as free. A new key is queued for an
 INSERT with its profile's default action, which the update engine runs
 like any other INSERT and which takes a sequence number. Before the insert
 is issued, an entry of the 16-entry event queue is reserved for its
@@ -669,7 +680,10 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - STATUS
      - RO
      - 0x00000040
-     - [0] table ready, [1] update engine busy, [6:4] spare way, [9:8]
+     - [0] table ready, [1] update engine busy: running a command, a
+       learn insert or one step of a walk, including a LOADPOLY's wait for
+       its matrix (it reads 0 for at least one cycle between two of these,
+       so also between the steps of a running walk), [6:4] spare way, [9:8]
        migration state (0 idle, 1 running, 2 paused), [14:12] migration
        from way (kept after the walk ends), [21:16] stash entries in use
    * - 0x014
@@ -794,6 +808,10 @@ CPL_POP or EVT_POP acts whatever its strobes.
      - WO
      - 
      - Any write removes the head. It is ignored when the queue is empty.
+
+A result is counted in CNT_LOOKUP and in CNT_HIT or CNT_MISS at the edge
+that ends the cycle in which it is on the result port (edge *e* + L + 1 for
+a lookup accepted at edge *e*). The counters are 32 bits wide and wrap.
 
 The head registers read 0 while the completion queue is empty. The error
 bit of IRQ_STATUS is set by a refused doorbell and by a BADCMD or BADARG
