@@ -418,15 +418,17 @@ work: software operations and REFRESH.
 
 A software operation at the head of the command queue moves to the issue
 register once initialisation has ended, the issue register is free or is
-emptied in that cycle, and a completion entry is free for it (the
-completion queue's entries plus the operations in the issue register, in
-flight or answered and not yet queued are fewer than 8). An operation that
-fails the checks leaves the queue under the same conditions but is answered
-without a slot: the error bit of IRQ_STATUS is set at that edge, and its
-completion enters the completion queue at the same edge, or at a later one
-if a slot's completion enters at that edge. Its completion has stamp 0 and
-can overtake the completions of operations still in flight, so software
-should match completions to descriptors by their software tag.
+emptied in that cycle, and a completion entry is free for it (the completion
+queue's entries plus the operations in the issue register, in flight or
+answered and not yet queued are fewer than 8, counted at the start of the
+cycle, so an entry that a CPL_POP performed in that cycle removes is free
+from the next cycle). An operation that fails the checks leaves the queue
+under the same conditions but is answered without a slot: the error bit of
+IRQ_STATUS is set at that edge, and its completion enters the completion
+queue at the same edge, or at a later one if a slot's completion enters at
+that edge. Its completion has stamp 0 and can overtake the completions of
+operations still in flight, so software should match completions to
+descriptors by their software tag.
 
 An operation in the issue register is injectable. It takes the slot of the
 first idle input cycle in which no REFRESH is due. An operation whose
