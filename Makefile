@@ -98,12 +98,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(call synth_lint,rtl/$*.f,$(TOP),$(BUILD)/elab/$*.log,$(MACRO_MODELS))
 
 # Tests listed by the fragments, TEST_JOBS at a time, each with its output in
-# build/test
+# build/test. A target that ends well only because its test is a listed known
+# failure is reported as such, not as passed.
 TEST_JOBS ?= $(NPROC)
 
 test_one = start=$$(date +%s); \
   if $(MAKE) --no-print-directory $$0 > $(BUILD)/test/$$0.log 2>&1; then \
-    result=passed; else result=failed; fi; \
+    if grep -q "^KNOWN ISSUE" $(BUILD)/test/$$0.log; then result=known; else result=passed; fi; \
+  else result=failed; fi; \
   echo "$$result: $$0 ($$(( $$(date +%s) - start )) s)" | tee -a $(BUILD)/test/results.txt
 
 test:
@@ -113,12 +115,13 @@ test:
 	@mkdir -p $(BUILD)/test
 	@printf '%s\n' $(TEST_TARGETS) | xargs -P $(TEST_JOBS) -n 1 sh -c '$(test_one)'
 	@pass=$$(grep -c '^passed:' $(BUILD)/test/results.txt); \
+	known=$$(grep -c '^known:' $(BUILD)/test/results.txt); \
 	fail=$$(grep -c '^failed:' $(BUILD)/test/results.txt); \
 	for target in $$(sed -n 's/^failed: \([^ ]*\) .*/\1/p' $(BUILD)/test/results.txt); do \
 	  echo "== $$target"; tail -n 15 $(BUILD)/test/$$target.log; \
 	done; \
-	echo "test: $$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ] && [ $$((pass + fail)) -eq $(words $(TEST_TARGETS)) ]
+	echo "test: $$pass passed, $$known known failures (README, Known issues), $$fail failed"; \
+	[ $$fail -eq 0 ] && [ $$((pass + known + fail)) -eq $(words $(TEST_TARGETS)) ]
 
 clean:
 	rm -rf $(BUILD)
