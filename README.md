@@ -188,7 +188,7 @@ which runs, in order:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build and on the stateful stage (at full and formal size, with its checkers), waivers in `lint/verilator.vlt`, each with its reason |
 | `make elab` | The synthesis tool's lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state; the pipeline slice's tests on the seeds of `dv/tests/cases/slice_seeds.txt` |
+| `make test` | The hash generator's testbench and the reference model's self-test (in the simulator and Verilator), and every top-level test in both builds in the simulator on the seeds of `dv/tests/cases/seeds.txt`, with the `reset` test also from a random start state; for the stateful stage, its model's self-test, the meter pipeline's and the two-port RAM's own testbenches, and every top-level test on the seeds of `dv/tests/cases/sfu_seeds.txt` and `sfu_directed_seeds.txt`, with `reset_mid` also from a random start state; the pipeline slice's tests on the seeds of `dv/tests/cases/slice_seeds.txt`; a test that fails as listed in the known issues is counted as a known failure and does not fail the target |
 | `make coverage` | Every top-level test of the exact-match unit again in Verilator, instrumented, on at least two seeds, and every top-level test of the stateful stage on its first seed at each size it runs at, each block merged and checked on its own against 90% of lines and branches per unit and its test plan's cover points |
 | `make formal` | The SymbiYosys jobs of `dv/formal` at the formal sizes of the exact-match unit and the stateful stage, except those of `make formal-long` (see `doc/formal.rst`) |
 | `make mutants` | The 90 one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs; m61 to m90 are the stateful stage's), each applied to a copy of the RTL and run against the test or proof named for it; a survivor with an eqy proof in `dv/mutants/eqy` counts only if that proof passes in both builds (for the stateful stage's rows, at its full, narrow and formal sizes), and a survivor listed in `dv/mutants/open.tsv` is reported without failing the run |
@@ -210,13 +210,12 @@ elab` and `make test` (205 tests: 113 of the exact-match unit, 90 of the
 stateful stage and 2 of the pipeline slice, with `tb-slice-rate-1` a known
 failure) and all 173 coverage runs, and both failed in the coverage report,
 which found the AXI include file's offset function counted in many modules.
-With that fixed, `make coverage`, `make formal` and `make mutants` were run
-again on the fixed commit in the second run's clone, and passed (the commits after it change only the README). Measured
-there: lint, elab and test 470 s, coverage 917 s, formal 244 s and
-mutants 727 s, so `make ci` takes about 39 minutes (2,358 s), under the
-hour that CI allows but over the half hour it aims at. The whole `.ci/run`
-has not been run on the final commit in one go. For release 1.0 alone it
-took 2,196 s.
+With that fixed, the whole `.ci/run` was run in one go from a clean clone
+with an empty HOME on the same machine, on a commit whose later commits
+change only the README. It passed in 2,826 s (`make test`: 204 passed and
+`tb-slice-rate-1` a known failure), so `make ci` takes about 47 minutes,
+under the hour that CI allows but over the half hour it aims at.
+For release 1.0 alone it took 2,196 s.
 
 ## Measured results of the exact-match unit
 
@@ -553,9 +552,9 @@ test is a known failure.
   full-size memories are synthesized but never placed.
 - The `random` test rings a REHASH only on an idle command queue.
   `random_queued_rehash` rings it behind queued commands.
-- `make ci` takes about 39 minutes on this machine with both blocks, over
-  the half hour it aims at, though under the hour that CI allows, and its
-  time was measured in two parts (see Building and testing).
+- `make ci` takes about 47 minutes on this machine with both blocks, over
+  the half hour it aims at, though under the hour that CI allows (see
+  Building and testing).
 - The pipeline slice misses the lookup rate: with commands pending in both
   blocks and every slot request honored, the lookup port accepts 200,000
   lookups in 218,533 cycles, 14.64 per 16 and 14 in the worst window
